@@ -1,0 +1,26 @@
+// Clock gate with a latch on the enable, test enable forces the clock on.
+module ck_clock_gate (
+    input  logic clk,
+    input  logic enable,
+    input  logic test_enable,
+    output logic gated_clk
+);
+
+`ifdef CK_ASAP7_CELLS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (enable),
+      .SE  (test_enable),
+      .GCLK(gated_clk)
+  );
+`else
+  logic enable_latched;
+
+  always_latch begin
+    if (!clk) enable_latched = enable || test_enable;
+  end
+
+  assign gated_clk = clk && enable_latched;
+`endif
+
+endmodule

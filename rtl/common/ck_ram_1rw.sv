@@ -1,0 +1,64 @@
+// One-port synchronous RAM, behavioural or mapped to an ASAP7 fakeram macro.
+module ck_ram_1rw #(
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 256,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              sleep,   // contents kept, no access
+    input  logic              enable,
+    input  logic              write,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
+);
+
+  logic access;
+
+  assign access = enable && !sleep;
+
+`ifdef CK_ASAP7_MACROS
+  // MACRO MAPPING
+  // The fake macros have no sleep pin, so sleep only blocks the chip enable.
+  if (DEPTH == 256 && WIDTH == 256) begin : g_256x256
+    fakeram7_256x256 u_macro (
+        .clk    (clk),
+        .ce_in  (access),
+        .we_in  (write),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else if (DEPTH == 64 && WIDTH == 256) begin : g_64x256
+    fakeram7_64x256 u_macro (
+        .clk    (clk),
+        .ce_in  (access),
+        .we_in  (write),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else begin : g_unmapped
+    $error("ck_ram_1rw: no macro for %0d x %0d", DEPTH, WIDTH);
+  end
+`else
+  // BEHAVIOURAL MODEL
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (access) begin
+      if (write) mem[addr] <= wdata;
+      else rdata <= mem[addr];
+    end
+  end
+`endif
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_addr_known :
+  assert property (@(posedge clk) access |-> !$isunknown({write, addr}));
+  a_no_x_ctrl :
+  assert property (@(posedge clk) !$isunknown({sleep, enable}));
+`endif
+
+endmodule
