@@ -1,0 +1,638 @@
+cusk-ICN interface specification
+================================
+
+cusk-ICN is the router and network interface of one node of a 3D torus. The router has eight
+ports of 256 bits. Ports 0 to 5 are the torus links and ports 6 and 7 are the host ports H0 and
+H1, which connect the router to the network interface inside the block. The network interface
+reads message payload from host memory over a 256-bit AXI4 master, writes arriving payload to
+memory and reports completions. Software configures the block over APB.
+
+This document describes what is seen at the ports and in the registers. Numbers that a
+testbench needs are given once, here. Types and field positions are those of ``ck_pkg``.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, and one asynchronous active-low reset, ``rst_n``. The PHY
+interfaces, APB, AXI and the host ports are synchronous to ``clk``. The release of ``rst_n`` is
+synchronized inside the block and takes effect three rising edges after ``rst_n`` rises.
+
+While ``rst_n`` is low and until the internal release, no port accepts a transfer:
+``cmd_rsp.ready``, ``apb_rsp.pready``, ``axi_req.aw_valid``, ``axi_req.w_valid``,
+``axi_req.ar_valid``, ``cpl_req.valid`` and every ``phy_tx.valid`` are low. A transfer offered
+in the first cycle after the internal release is handled normally.
+
+A reset loses every packet inside the node and the packets on its links. Registers return to
+their reset values, so links are disabled and connections are cleared. The neighbours see the
+link go down, retrain when it comes back, and recover as described under Partner reset. Ongoing
+messages of other nodes to or from the reset node are not retransmitted. They complete with an
+error at the far end (see Message timeout and Sequence gaps), and software resets the affected
+connections at both ends. Connections whose traffic was routed through the reset node can lose
+packets as well and may need the same treatment.
+
+Ports
+-----
+
+The top level is ``ck_icn``. Request and response structs are type parameters with the
+``ck_pkg`` types as defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - purpose
+   * - ``clk``
+     - in
+     - logic
+     - clock, about 360 MHz
+   * - ``rst_n``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``phy_tx[5:0]``
+     - out
+     - ``ck_phy_tx_t``
+     - per torus link: ``valid``, 288-bit ``word``, ``lp_req``
+   * - ``phy_rx[5:0]``
+     - in
+     - ``ck_phy_rx_t``
+     - per torus link: ``valid``, ``word``, ``lock``, ``lp_ack``, ``wake_det``
+   * - ``cmd_req``
+     - in
+     - ``cmd_req_t``
+     - command descriptor: ``valid``, queue ``qid``, 256-bit ``desc``
+   * - ``cmd_rsp``
+     - out
+     - ``cmd_rsp_t``
+     - ``ready``
+   * - ``cpl_req``
+     - out
+     - ``cpl_req_t``
+     - completion record: ``valid``, ``cpl``
+   * - ``cpl_rsp``
+     - in
+     - ``cpl_rsp_t``
+     - ``ready``
+   * - ``axi_req``
+     - out
+     - ``axi_req_t``
+     - AXI4 master requests, 256-bit data, 48-bit address, 8-bit IDs
+   * - ``axi_rsp``
+     - in
+     - ``axi_rsp_t``
+     - AXI4 master responses
+   * - ``apb_req``
+     - in
+     - ``apb_req_t``
+     - APB slave, 16-bit address, 32-bit data, ``pstrb``
+   * - ``apb_rsp``
+     - out
+     - ``apb_rsp_t``
+     - ``pready``, ``prdata``, ``pslverr``
+   * - ``irq``
+     - out
+     - logic
+     - level interrupt, high while any enabled status bit is set
+
+Link ``l`` of ``phy_tx`` and ``phy_rx`` belongs to router port ``l``: X+, X-, Y+, Y-, Z+, Z-.
+The X+ link of a node is cabled to the X- link of its neighbour at x + 1 mod k, and so on. An
+unused link has ``lock`` low and stays disabled.
+
+Command and completion handshakes are valid and ready, with the payload held stable while valid
+is high and ready is low. The AXI4 and APB ports follow AMBA AXI4 and APB4.
+
+Packets, flits and virtual channels
+-----------------------------------
+
+A packet is one header flit and 0 to 8 payload flits of 32 bytes. Inside the block every flit
+travels with head, tail, poison and VC bits (``ck_flit_t``). A poisoned flit carries data that
+must not be used.
+
+Each port has ten VCs, five per message class. The VC number is class x 5 + kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - number in class
+     - use
+   * - D0
+     - 0
+     - ordered, before the dateline of the current dimension
+   * - D1
+     - 1
+     - ordered, after the dateline
+   * - A0, A1
+     - 2, 3
+     - minimal adaptive
+   * - E
+     - 4
+     - escape, dimension order under bubble flow control
+
+Class 0 carries requests (eager payload, RTS, adaptive data) and class 1 carries responses (CTS,
+ACK, NACK). The class of a packet type is bit 3 of its type code.
+
+Header flit
+~~~~~~~~~~~
+
+The header flit is ``ck_hdr_flit_t``. Bits 255:192 are the link region, owned by the link layer
+and rewritten on every link. Bits 55:0 are the routing fields and bits 191:56 the message fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 4:0, 9:5, 14:10
+     - ``dst.x``, ``dst.y``, ``dst.z``
+     - destination node
+   * - 15
+     - ``dst_host``
+     - destination host port, 0 for H0 and 1 for H1
+   * - 20:16, 25:21, 30:26
+     - ``src.x``, ``src.y``, ``src.z``
+     - source node
+   * - 31
+     - ``adaptive``
+     - 1 for packets of adaptive transfers
+   * - 35:32
+     - ``ptype``
+     - packet type
+   * - 39:36
+     - ``len``
+     - payload flits, 0 to 8
+   * - 42:40
+     - ``la_port``
+     - dimension-order output port at the router the packet is entering
+   * - 48:43
+     - ``la_prod``
+     - productive link ports at that router, bit p for port p
+   * - 55:49
+     - reserved
+     - zero
+   * - 61:56
+     - ``conn``
+     - connection at the destination (receive connection for requests, send connection for
+       responses)
+   * - 65:62
+     - ``gen``
+     - connection generation
+   * - 81:66
+     - ``seq``
+     - message sequence number of the connection
+   * - 191:82
+     - ``msg``
+     - message union, by packet type
+
+.. list-table:: Packet types and the message union
+   :header-rows: 1
+
+   * - type
+     - code
+     - class
+     - payload
+     - message fields (bit offsets within ``msg``)
+   * - EAGER_FIRST
+     - 0x0
+     - 0, VC D0
+     - 1 to 8 flits
+     - ``addr`` 47:0, ``total`` 68:48, ``imm`` 100:69
+   * - EAGER_NEXT
+     - 0x1
+     - 0, VC D0
+     - 1 to 8 flits
+     - ``offset`` 19:0
+   * - RTS
+     - 0x2
+     - 0, VC D0
+     - none
+     - ``addr``, ``total``, ``imm`` as EAGER_FIRST, ``xfer`` 108:101
+   * - DATA
+     - 0x3
+     - 0, adaptive
+     - 1 to 8 flits
+     - ``offset`` 19:0, ``tracker`` 27:20
+   * - CTS
+     - 0x8
+     - 1, adaptive
+     - none
+     - ``tracker`` 7:0, ``xfer`` 15:8
+   * - ACK
+     - 0x9
+     - 1, VC D0
+     - none
+     - ``status`` 2:0
+   * - NACK
+     - 0xA
+     - 1, VC D0
+     - none
+     - ``status`` 2:0
+
+Unused and reserved bits are sent as zero and ignored on receipt. Payload flit ``i`` of a packet
+carries message bytes ``offset + 32i`` to ``offset + 32i + 31``, byte ``b`` of the flit in bits
+``8b+7:8b``. EAGER_FIRST has offset zero.
+
+Routing
+-------
+
+Software sets the node's coordinates, the ring size ``k`` of each dimension (2 to 32, or 1 for
+a dimension that is not present) and a dateline ``D`` per dimension. The dateline of a dimension
+is the link from coordinate ``D`` to ``D + 1 mod k``. A hop in the + direction leaving ``D``, or
+in the - direction leaving ``D + 1 mod k``, crosses it.
+
+Route at one router
+~~~~~~~~~~~~~~~~~~~
+
+For each dimension the offset is ``(destination - current) mod k``. An offset below ``k/2`` is
+productive in the + direction, above ``k/2`` in the - direction, and exactly ``k/2`` in both.
+The dimension-order port is the port of the first dimension (X, then Y, then Z) with a nonzero
+offset, in its productive direction. Where both directions are productive, dimension order takes
++ when the current coordinate in that dimension is even and - when it is odd. When every offset
+is zero the packet ejects at the host port named by ``dst_host``. These rules are the function
+``ck_route_la``.
+
+Routing is lookahead. The header entering a router already holds ``la_port`` and ``la_prod`` for
+that router. The router writes the fields for the next router into every header leaving a link
+output, computed with the coordinates of the neighbour on that link. The network interface
+writes them for the first router.
+
+Output port and VC
+~~~~~~~~~~~~~~~~~~
+
+The legal outputs of a packet depend on the kind of VC it arrives on.
+
+- Ordered (D0, D1): the output is ``la_port``. The output VC is D1 if the hop crosses the
+  dateline, or if the packet arrived on D1 on a link of the same dimension. Otherwise it is D0, so
+  a turn and injection return to D0.
+- Adaptive (A0, A1): any port in ``la_prod``, on A0 or A1, where a credit is free. If none can be
+  granted, the packet may take E at ``la_port`` when the bubble test allows an entry.
+- Escape (E): the output is ``la_port`` on E. A packet never leaves E.
+- At the destination every packet leaves on its ``dst_host`` port on the class's D0 VC (VC 0 or
+  VC 5), with no dateline or bubble rule.
+
+Bubble test. A packet entering an escape ring needs the downstream E to have two free credits,
+that is, to be empty. A packet enters a ring when it comes from a host port, from an A VC, or from
+E on a link of another dimension or direction. A packet continuing on E in the same dimension and
+direction needs one free credit. So an escape ring never holds more than its capacity less one
+maximum packet.
+
+Host ports for ordered traffic. Ordered packets between two nodes enter and leave at the host
+port given by the parity of the sum of both nodes' coordinates (``ck_pair_host``: H0 when even),
+so every pair keeps one path and the pairs spread over H0 and H1. Adaptive data packets alternate
+between H0 and H1 at both ends.
+
+Order. Ordered packets of one class between two nodes arrive in the order they were sent. No
+packet passes an earlier packet of its VC bound for the same output at any router. Packets of
+different classes, of different VC kinds, or from different inputs have no order between them.
+
+Flow control
+------------
+
+Flow control is virtual cut-through with per-VC packet credits. One credit is space for one
+maximum packet (9 flits). Every input buffer holds 21 packets. Every VC other than E has one
+reserved credit, each E has two, and the other nine credits form a shared pool.
+
+The sender keeps, per downstream VC, the count ``o_v`` of packets sent and not yet credited
+back. A packet may be sent on VC ``v`` when ``o_v`` is below the reservation of ``v``, or when
+``v`` is not an E VC and the pool has room, where the pool's use is the sum over VCs of
+``max(0, o_v - reservation)``. A credit return says only that VC ``v`` freed one packet. One VC
+alone can reach ten credits. A VC carrying only header packets reaches about 15 % of a link and an
+E VC about a quarter, because every packet takes a whole credit.
+
+Towards the network interface, each host output starts with 4 credits on VC 0 and 4 on VC 5, with
+no pool, and the interface returns one credit per packet it has taken.
+
+Router
+------
+
+At zero load a header presented to a router input in cycle ``t`` leaves at the output no later
+than cycle ``t + 4``. Switching is packet mode, so the flits of a packet leave an output in
+consecutive order with no flit of another packet between them. A flit may leave before the rest of
+its packet has arrived, and the output's valid may drop inside a packet when the input is waiting
+for a flit.
+
+A packet waiting at an input with a free downstream credit is granted its output within the
+starvation bound given under Router arbitration.
+
+Router arbitration
+~~~~~~~~~~~~~~~~~~
+
+Each input VC offers its head packet and, while the head waits for an output that another input
+holds, its second packet if that is bound for a different output. A waiting head whose wait
+counter has saturated is old. Among the bids for one output old bids win, and bids of the same
+age are served round robin. The order in which bids from different inputs are granted is
+otherwise free.
+
+Link layer
+----------
+
+Each link direction carries one 288-bit word per cycle while ``valid`` is high: 256 data bits
+(``word[255:0]``) and a 32-bit sideword (``word[287:256]``).
+
+Word kinds and the sideword
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+There are three word kinds. A sequenced word is a header or payload flit. A poisoned sequenced
+word is a header or payload flit whose data must not be used. A link-control word carries link
+state only and is not sequenced.
+
+The sideword is the CRC-32 of IEEE 802.3 (reflected, initial value and final XOR all ones, as
+zlib's ``crc32``) over 34 bytes: the 32 data bytes, ``word[7:0]`` first, then the word's 8-bit
+sequence number (zero for link-control words), then the kind (0 sequenced, 1 poisoned, 2 link
+control). The function is ``ck_sideword``. The receiver accepts a word when its sideword equals
+one of three expected values: the expected sequence number with kind 0 or kind 1, or sequence zero
+with kind 2. The codeword is 304 bits long, within the range where this polynomial has Hamming
+distance 5, so no error of up to three bits in a word turns one valid kind or sequence number
+into another.
+
+Sequence numbers are 8 bits, one per sequenced word, counting from zero after a reset.
+
+Link region and control words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Headers and link-control words carry the link region (``ck_link_region_t``) in bits 255:192:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 195:192
+     - ``vc``
+     - VC of this packet on the link (zero in control words)
+   * - 203:196
+     - ``ack``
+     - next sequence number expected from the partner
+   * - 243:204
+     - ``credit[v]``
+     - 4 bits per VC, ``credit[v]`` at bits ``204 + 4v``: packets of VC ``v`` freed by the
+       sender's input buffer since reset, modulo 16
+   * - 255:244
+     - reserved
+     - zero
+
+Payload flits carry no link region. A link-control word (``ck_ctl_word_t``) holds the type in
+bits 3:0, an argument in bits 11:4, the fresh flag in bit 12 and the occupancy of VC ``v`` in
+bits ``13 + 5v + 4 : 13 + 5v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - code
+     - argument
+   * - CARRIER
+     - 0x0
+     - none, ACK and credits only
+   * - NAK
+     - 0x1
+     - next expected sequence number
+   * - REPLAY
+     - 0x2
+     - first sequence number of the replay that follows
+   * - TRAIN
+     - 0x3
+     - see Bring-up
+   * - LP_REQ, LP_ACK, LP_NAK
+     - 0x4 to 0x6
+     - low-power handshake, not yet used
+
+A link-control word may be sent at any time, also between the payload flits of a packet, and
+``valid`` may drop inside a packet. The receiver knows from the header how many payload flits
+follow.
+
+Credits. The cumulative counters make a lost or discarded carrier harmless. The receiver of a
+counter applies the difference from the last value it accepted. At most ten packets of one VC
+are outstanding, so the difference never wraps. A credit or ACK change is sent within 4 cycles,
+in a header if one is leaving and otherwise in a CARRIER.
+
+Bring-up
+~~~~~~~~
+
+A link whose enable bit is clear sends nothing and ignores what it receives. After the enable
+bit is set, the link sends TRAIN words until it has received a run of good TRAIN words and knows
+that the partner has too, and then starts sending traffic. Until then ``tx_ready`` towards the
+router is low. A TRAIN word carries ``fresh``, set while the sender has not completed a bring-up
+since its own reset, and, sampled in the same cycle, the occupancy of each VC of the input buffer
+fed by this link and the cumulative credit counters of the link region.
+
+Loss of sync (``lock`` low, or a run of bad words) brings the link back to training. Sequence
+numbers, replay state and credit state are kept, and traffic resumes where it stopped.
+
+Partner reset
+~~~~~~~~~~~~~
+
+When the partner's TRAIN words show ``fresh``, the partner has lost its state.
+
+- The local transmitter drops what its replay buffer held and the rest of any packet it was
+  sending. Its count of each downstream VC becomes the number of packets granted to that output
+  and not yet started.
+- The local receiver completes any packet it was receiving with poisoned filler flits up to the
+  length in its header, so the router and the destination end it normally.
+- The fresh side loads its downstream counts from the occupancy in one good TRAIN word and takes
+  the counters in the same word as its baseline, applying only later differences. Occupancy alone
+  is not enough, because the surviving buffer keeps draining during training.
+- Every packet lost this way is counted (``lost_packet``).
+
+Bad words
+~~~~~~~~~
+
+A word that matches none of its expected sidewords is dropped and counted (``crc_error``). The
+go-back-N replay described in the architecture is not yet implemented. Until it is, the sequenced
+words lost after a bad word are counted (``lost_word``), the packet they belonged to is completed
+with poisoned filler flits, and the receiver resynchronizes its sequence number from the next good
+header. The destination treats the poisoned packet like one with an AXI read error.
+
+Network interface
+-----------------
+
+Messages are sent on connections. Each node has 64 send connections and 64 receive connections,
+set up by software. A send connection names the destination node, the remote receive connection,
+a window of outstanding messages (1 to 16) and a generation. A receive connection names its
+source node, the source's send connection and the generation. Software programs a pair with the
+same generation and keeps the windows that point at one receiver within its 256 tracker entries.
+
+Every request header carries the receiver's receive connection and every response header the
+sender's send connection. A packet whose connection is not enabled, whose source is not the
+connection's node, or whose generation differs is dropped and counted (``drop_pkt``). Software
+changes the generation whenever it resets a connection, so packets left in the network from
+before a reset cannot join a new message.
+
+Commands
+~~~~~~~~
+
+The host writes 32-byte descriptors (``ck_cmd_desc_t``) to the command port with a queue number
+``qid`` of 0 to 3. Each queue is served in order, and the four queues are served round robin, so a
+queue waiting for its connection's window does not block the others. The order between messages
+of different queues is free, also on one connection.
+
+.. list-table:: Command descriptor
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 3:0
+     - ``opcode``
+     - 0 for PUT, others refused
+   * - 9:4
+     - ``conn``
+     - send connection
+   * - 57:10
+     - ``local_addr``
+     - source address, 32-byte aligned
+   * - 105:58
+     - ``remote_addr``
+     - destination address at the receiver, 32-byte aligned
+   * - 126:106
+     - ``length``
+     - bytes, 1 to 1,048,576
+   * - 142:127
+     - ``tag``
+     - returned in the send completion
+   * - 174:143
+     - ``imm``
+     - returned in the receive completion
+   * - 255:175
+     - reserved
+     - zero
+
+A command with another opcode, a disabled connection, a misaligned address or a length of zero or
+above 1 MiB completes at once with status BAD_CMD, takes no sequence number and sends nothing.
+
+A command is accepted only while a completion slot is free, so back-pressure on the completion
+port stalls command acceptance, never ejection. Each accepted command of a connection takes the
+next 16-bit sequence number when it is issued, and at most ``window`` messages of a connection
+are outstanding.
+
+Messages
+~~~~~~~~
+
+A message of ``L`` bytes is sent as ``ceil(L / 256)`` packets. Packet ``n`` carries bytes
+``256n`` to ``256n + 255`` in up to 8 payload flits, the last one holding ``ceil`` of the
+remaining bytes over 32. Messages up to ``EAGER_MAX`` bytes, and every message while the routing
+mode is ordered only, are sent eager on the ordered request class: an EAGER_FIRST packet followed
+by EAGER_NEXT packets. The rendezvous for larger messages (RTS, CTS and adaptive DATA) is not yet
+implemented, so today every message is sent eager.
+
+The interface reads the payload with 8-beat AXI4 INCR bursts of 32-byte beats, one burst per
+packet, split at 4 KB boundaries. A beat returned with SLVERR or DECERR is sent as a poisoned
+flit.
+
+At the receiver, EAGER_FIRST allocates a tracker entry and appends it to its receive connection's
+list. The payload is written with AXI4 bursts at ``addr + offset``, split at 4 KB boundaries,
+with WSTRB covering only the message's bytes on a short last beat. Bytes of a poisoned flit are
+counted but not written, and the message then completes with status READ_ERR. A write response of
+SLVERR or DECERR gives status WRITE_ERR. Writes of different messages, and the bursts of one
+message, may reach memory in any order, so two messages aimed at the same bytes leave either
+one's data.
+
+A message is complete when all its bytes are accounted for and all its write responses are back.
+The entries of a receive connection complete in sequence order. The head entry, once complete,
+releases a receive completion and sends an ACK with its status to the sender. At the sender the
+ACK frees a window slot and releases the send completion.
+
+Tracker full. An EAGER_FIRST that finds no free tracker entry is dropped with the rest of its
+message and answered with a NACK (status NACK), and ``nack_sent`` is counted.
+
+Sequence gaps. The receiver expects the sequence numbers of a connection's messages in order,
+starting at zero after the connection is reset. An EAGER_FIRST ahead of the expected number means
+that earlier messages were lost in the network. The receiver then releases one receive completion
+with status SEQ_GAP and the first missing sequence number, counts ``seq_gap``, and continues from
+the new number. An EAGER_FIRST behind the expected number is dropped and counted.
+
+Message timeout. With ``MSG_TIMEOUT`` nonzero, a send message without an ACK or NACK for that many
+cycles after its last packet was sent completes with status TIMEOUT, and a receive message that is
+not complete that long after its first packet completes with TIMEOUT. Late packets or responses of
+such a message are dropped.
+
+Completions
+~~~~~~~~~~~
+
+Completion records (``ck_cpl_t``) leave on the completion port. Send completions of one
+connection leave in sequence order, so an early NACK of a later message waits for the ACKs of the
+messages before it. Receive completions of one connection leave in sequence order. The order
+between send and receive completions, and between connections, is free.
+
+.. list-table:: Completion record
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - ``recv``
+     - 1 for a receive completion, 0 for a send completion
+   * - 3:1
+     - ``status``
+     - OK 0, BAD_CMD 1, READ_ERR 2, WRITE_ERR 3, NACK 4, TIMEOUT 5, SEQ_GAP 6
+   * - 9:4
+     - ``conn``
+     - send or receive connection
+   * - 25:10
+     - ``seq``
+     - message sequence number (zero for BAD_CMD)
+   * - 41:26
+     - ``tag``
+     - from the command, send completions only
+   * - 62:42
+     - ``length``
+     - message bytes
+   * - 94:63
+     - ``imm``
+     - from the sender's command, receive completions only
+   * - 103:95
+     - reserved
+     - zero
+
+Protocol rules
+~~~~~~~~~~~~~~
+
+Request ejection waits only on response injection space and on the AXI write channel.
+Responses always sink. Completion back-pressure stalls command acceptance and, at the receiver,
+the release of completed entries, never the ejection of responses.
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - bad sideword on a link
+     - word dropped, ``crc_error`` counted, lost words counted, packet completed with poison
+   * - loss of sync
+     - retrain, state kept, ``retrain`` counted
+   * - partner reset
+     - replay state and outgoing packet dropped, incoming packet completed with poison, counts
+       rebuilt from a training word, ``partner_reset`` and ``lost_packet`` counted
+   * - tracker full at allocation
+     - message dropped, NACK to the sender, status NACK there, ``nack_sent`` counted
+   * - packet matching no state
+     - dropped, ``drop_pkt`` counted
+   * - misaligned or oversized command
+     - completion with BAD_CMD at once, nothing sent, ``cmd_error`` counted
+   * - AXI read error
+     - beat sent poisoned, both completions carry READ_ERR, ``read_error`` counted
+   * - AXI write error
+     - receive completion and ACK carry WRITE_ERR, ``write_error`` counted
+   * - APB access to an unmapped address
+     - PSLVERR, read data zero, nothing written
+
+Every counted event sets its interrupt status bit.
+
+Power
+-----
+
+The power manager is not yet implemented. ``phy_tx.lp_req`` is held low and ``lp_ack`` and
+``wake_det`` are ignored.

@@ -1,0 +1,112 @@
+Registers are 32 bits wide at byte addresses on APB. ``PADDR[1:0]`` is ignored and bytes whose
+``PSTRB`` bit is clear are not written. The slave inserts no wait states once it is out of reset.
+Fields not listed read as zero and ignore writes. The reset value is zero unless given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x434B_0100
+   * - 0x004
+     - NODE
+     - RW
+     - x 4:0, y 12:8, z 20:16
+   * - 0x008
+     - RING
+     - RW
+     - kx 5:0, ky 13:8, kz 21:16, each 1 to 32, reset 1
+   * - 0x00C
+     - DATELINE
+     - RW
+     - dx 4:0, dy 12:8, dz 20:16, the dateline link leaves coordinate D in the + direction
+   * - 0x010
+     - MODE
+     - RW
+     - adaptive_en 0 (0 ordered only, 1 adaptive above EAGER_MAX)
+   * - 0x014
+     - EAGER_MAX
+     - RW
+     - bytes 20:0, reset 4096
+   * - 0x018
+     - MSG_TIMEOUT
+     - RW
+     - cycles 23:0, zero disables the message timeout
+   * - 0x01C
+     - LINK_ENABLE
+     - RW
+     - one bit per link, 5:0
+   * - 0x020
+     - LINK_STATUS
+     - RO
+     - link l at bits 3l+2:3l: state 1:0 (0 down, 1 training, 2 up, 3 low power),
+       partner_fresh 2
+   * - 0x024
+     - IRQ_STATUS
+     - RW1C
+     - one bit per interrupt source, 11:0
+   * - 0x028
+     - IRQ_ENABLE
+     - RW
+     - same bits as IRQ_STATUS
+   * - 0x030
+     - SCONN_RESET
+     - WO
+     - conn 5:0, clears the sequence and window state of that send connection
+   * - 0x034
+     - RCONN_RESET
+     - WO
+     - conn 5:0, clears the expected sequence number of that receive connection
+   * - 0x040
+     - PWR_IDLE
+     - RW
+     - idle cycles before low power 15:0, not yet used
+   * - 0x100 + 8i
+     - SCONN_DST[i]
+     - RW
+     - x 4:0, y 12:8, z 20:16, enable 31
+   * - 0x104 + 8i
+     - SCONN_CFG[i]
+     - RW
+     - remote_conn 5:0, window 12:8 (1 to 16), gen 19:16
+   * - 0x300 + 8i
+     - RCONN_SRC[i]
+     - RW
+     - x 4:0, y 12:8, z 20:16, enable 31
+   * - 0x304 + 8i
+     - RCONN_CFG[i]
+     - RW
+     - gen 3:0, remote_conn 13:8 (the source's send connection)
+   * - 0x800 + 0x20l + 4c
+     - LINK_CNT[l][c]
+     - RO, write clears
+     - c: 0 crc_error, 1 seq_error, 2 replay, 3 retrain, 4 lost_word, 5 partner_reset,
+       6 lost_packet, 7 flit_tx
+   * - 0xA00 + 0x10p + 4c
+     - PORT_CNT[p][c]
+     - RO, write clears
+     - c: 0 flit_out, 1 escape_entry, 2 stall
+   * - 0xB00 + 4c
+     - NI_CNT[c]
+     - RO, write clears
+     - c: 0 cmd_error, 1 pkt_injected, 2 read_error, 3 tx_timeout, 4 pkt_ejected, 5 drop_pkt,
+       6 nack_sent, 7 write_error, 8 seq_gap, 9 rx_timeout
+
+Counters are 32 bits, count one per event and wrap. A write to a counter clears it, and an event
+in the same cycle is counted after the clear.
+
+Interrupt sources, by IRQ_STATUS bit: 0 partner_reset, 1 lost_packet, 2 retrain, 3 lost_word,
+4 cmd_error, 5 read_error, 6 tx_timeout, 7 drop_pkt, 8 nack_sent, 9 write_error, 10 seq_gap,
+11 rx_timeout. A bit is set by any event of its source, on any link for the link sources, and
+stays set until software writes 1 to it. An event in the same cycle as the clearing write leaves
+the bit set. ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+An access to an unmapped address completes with PSLVERR, reads zero and writes nothing. Writes to
+read-only registers are ignored without an error. A write to a connection table entry takes
+effect for the next packet, so software disables the connection, changes its generation and resets
+it before reusing it.
