@@ -1,0 +1,119 @@
+Design review
+=============
+
+The architecture plan was reviewed before any design work by reviewers who took no part in it
+and had only the requirements and the plan. They worked concrete cases through the plan and
+reported the faults they could show. A second reading of the plan later added the last five rows.
+Every fix below is part of the design. The last column names the test or run that covers the
+case, or says that it is not yet written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - After a replay the receiver cannot tell a duplicate from a corrupted word, because the
+       sequence number is folded into the CRC. A late or repeated NAK makes it NAK the duplicates,
+       and replays chase each other.
+     - serious
+     - Every replay starts with a REPLAY control word naming its first sequence number. The
+       receiver drops the words it already holds by count, silently.
+     - rumur model (``make model``); link tests of a lost NAK, a repeated NAK and an early ACK
+       timeout: not yet written, the replay is not built.
+   * - ACK and credits could not pass inside a packet, so a packet with a gap blocked them for
+       about 60 cycles and the partner's replay buffer filled. The ACK loop was miscounted.
+     - serious
+     - Link-control words are told apart by their CRC kind and may go anywhere. The ACK loop is
+       budgeted at 63 of 64 entries.
+     - link test with control words inside a packet with a long gap; the full-rate replay case
+       is not yet written.
+   * - A packet being cut through from a node that resets is never finished, so its input and
+       output wait for a tail for ever.
+     - serious
+     - The receiver completes the packet with poisoned filler flits up to its announced length.
+     - link test of a partner reset mid-packet on each side; two-node test with one node reset.
+   * - After a partner reset the fresh side starts its counts at zero while the surviving input
+       still holds its old packets, and can overfill it, escape included.
+     - serious
+     - Training words carry the per-VC occupancy of the input fed by the link, and the fresh side
+       starts from it. The surviving side counts the packets granted and not started.
+     - link partner-reset tests with credit checks.
+   * - An AXI read error after a packet has started cannot be marked, because payload words have
+       no spare bit.
+     - serious
+     - A poisoned word kind on the link and a poison bit on every flit inside the block.
+     - two-node test with SLVERR on beat 3 of a packet under way.
+   * - A poisoned message never completes, so its connection hangs.
+     - serious
+     - Poisoned bytes are counted without being written and the message completes as failed.
+     - two-node test with DECERR on every beat of one packet.
+   * - Ordered traffic only through H0 caps the torus at 51.6 % of bisection.
+     - serious
+     - The ordered pair's host port is the parity of the sum of both nodes' coordinates.
+     - route unit checks; the 4 x 4 x 2 torus run is not yet written.
+   * - Dimension-order ties always going + overload the + links of rings of even size.
+     - serious
+     - Ties are broken by the parity of the current coordinate, which is the source's at the
+       first hop in the dimension.
+     - router tie tests.
+   * - Oldest-first VC allocation over 24 or more bidders does not fit the cycle.
+     - serious
+     - A saturated wait counter marks an old head, and two round-robin arbiters run in parallel
+       per output, old first.
+     - synthesis timing of the allocation stage: not yet run.
+   * - Head-only bids cannot reach 85 % per output.
+     - serious
+     - A VC may bid with its second packet when its head waits on a busy output and the second is
+       bound elsewhere.
+     - router throughput test.
+   * - One one-port staging macro caps injection at 0.56 flits per cycle.
+     - minor
+     - The staging buffer is built to take an AXI beat and give a flit every cycle.
+     - interface throughput at full load: not yet written.
+   * - A NACK for a later message can complete before the ACK of an earlier one.
+     - minor
+     - Send completions of a connection leave in sequence order.
+     - two-node test with a window larger than the receiver's tracker allows.
+   * - Packet credits waste storage on short packets.
+     - minor
+     - None. The requirements specify per-VC packet credits and maximum packets still sustain a
+       link on one VC. The limits are stated in the specification.
+     - none needed
+   * - ASAP7 fake macros leak 129 uW each with no sleep pin, which sets a floor under idle power.
+     - risk
+     - Power is estimated from the first synthesis and no macro is added without a reason.
+     - power estimate: not yet run.
+   * - Packet-mode switching can starve a packet for ever: with two backlogged inputs whose free
+       cycles are out of phase, the waiting packet's input and output are never free together.
+     - serious
+     - An old head whose output frees while its own input is busy holds that output idle until
+       the input's packet ends, one such hold per input.
+     - router starvation test.
+   * - Packets parked in the network from before a node reset can join a new message on a reset
+       connection, because index, source and sequence numbers all match again.
+     - serious
+     - Every packet carries a 4-bit connection generation, which software changes at every
+       connection reset. Packets of another generation are dropped.
+     - two-node test with one node reset in mid-traffic.
+   * - Training words with occupancy alone give no credit baseline that matches it, because the
+       surviving buffer drains during training.
+     - serious
+     - Each training word carries the occupancy and the cumulative credit counters sampled in the
+       same cycle, and the fresh side loads both from one word.
+     - link partner-reset tests; rumur model.
+   * - Resetting a transit node can lose a message between two other nodes, and both ends hang
+       without an error.
+     - serious
+     - The receiver checks message sequence numbers and reports a gap. Both ends have a
+       programmable message timeout with error status and interrupt.
+     - two-node test with one node reset in mid-traffic; a transit-node case needs three nodes
+       and is not yet written.
+   * - With the sequence number XORed into the CRC, one bit error in the sideword can make the
+       next word pass as the expected one, so a payload is duplicated and one lost.
+     - serious
+     - The sequence number and kind are CRC'd after the data, which keeps Hamming distance 5
+       over the 304-bit codeword.
+     - exhaustive check of all errors of up to three bits (``crc`` tests).
