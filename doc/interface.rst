@@ -326,6 +326,26 @@ counter has saturated is old. Among the bids for one output old bids win, and bi
 age are served round robin. The order in which bids from different inputs are granted is
 otherwise free.
 
+Throughput measurement
+~~~~~~~~~~~~~~~~~~~~~~
+
+The target of 85 % of every output's bandwidth is measured on one router with testbench sources
+and sinks on all eight ports, with this traffic.
+
+- The router is node (7, 0, 4) of an 8 x 8 x 8 torus with every dateline at 7.
+- Every input is always backlogged with maximum packets (9 flits) and sends whenever it holds a
+  credit by the rule above, with no gaps inside packets.
+- Each packet's output is drawn uniformly from the seven outputs other than the input's own port,
+  so every output is offered one flit per cycle. The destination node is drawn uniformly from the
+  nodes whose route at this router leaves by that output. Adaptive packets get only destinations
+  with a single productive port.
+- The class is uniform. The VC kind is uniform over D0, D1, A0 and A1 on link inputs and over D0,
+  A0 and A1 on host inputs. Sources send nothing on E.
+- Sinks are always ready and return each packet's credit 20 to 40 cycles (uniform) after its tail.
+  Link outputs start with the 21-credit rule and host outputs with 4 credits on VC 0 and VC 5.
+- After 2,000 cycles of warm-up, an output's figure is the flits it delivered in the next 10,000
+  cycles divided by 10,000.
+
 Link layer
 ----------
 
