@@ -7,3 +7,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/ck_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ck_icn.sv" -match "*axi_req_inject*"
 // Host inputs are fed by the interface, which needs no occupancy for training words.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ck_icn.sv" -match "*in_occupancy*"
+// The synchronizer's last stage is the block's asynchronous reset, as intended.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/ck_reset_sync.sv"
+// Hard macro and cell declarations have ports and no body.
+lint_off -file "*syn/asap7_blackbox.sv"
