@@ -114,6 +114,7 @@ case, or says that it is not yet written.
    * - With the sequence number XORed into the CRC, one bit error in the sideword can make the
        next word pass as the expected one, so a payload is duplicated and one lost.
      - serious
-     - The sequence number and kind are CRC'd after the data, which keeps Hamming distance 5
-       over the 304-bit codeword.
-     - exhaustive check of all errors of up to three bits (``crc`` tests).
+     - The kind and then the sequence number are fed to the CRC after the data. An exhaustive
+       search showed that this order leaves no error of up to three bits that changes kind or
+       sequence, while the order with the sequence number first leaves one.
+     - ``crc_distance`` (exhaustive, up to three bits) and ``crc_naive_fails``.

@@ -360,13 +360,17 @@ word is a header or payload flit whose data must not be used. A link-control wor
 state only and is not sequenced.
 
 The sideword is the CRC-32 of IEEE 802.3 (reflected, initial value and final XOR all ones, as
-zlib's ``crc32``) over 34 bytes: the 32 data bytes, ``word[7:0]`` first, then the word's 8-bit
-sequence number (zero for link-control words), then the kind (0 sequenced, 1 poisoned, 2 link
-control). The function is ``ck_sideword``. The receiver accepts a word when its sideword equals
-one of three expected values: the expected sequence number with kind 0 or kind 1, or sequence zero
-with kind 2. The codeword is 304 bits long, within the range where this polynomial has Hamming
-distance 5, so no error of up to three bits in a word turns one valid kind or sequence number
-into another.
+zlib's ``crc32``) over 34 bytes: the 32 data bytes, ``word[7:0]`` first, then the kind (0
+sequenced, 1 poisoned, 2 link control), then the word's 8-bit sequence number (zero for
+link-control words). The function is ``ck_sideword``. The receiver accepts a word when its
+sideword equals one of three expected values: the expected sequence number with kind 0 or kind 1,
+or sequence zero with kind 2.
+
+No error of up to three bits in a word, data or sideword, turns a valid word of one kind or
+sequence number into a valid word of another. The code's Hamming distance of 5 alone does not
+promise this, because a change of kind and sequence number can differ in several bits, so it was
+checked exhaustively (test ``crc_distance``). The same check finds one 3-bit pattern when the
+sequence number is fed before the kind, which is why the kind comes first.
 
 Sequence numbers are 8 bits, one per sequenced word, counting from zero after a reset.
 

@@ -291,7 +291,9 @@ package ck_pkg;
   } ck_phy_word_t;
 
   // CRC-32 of IEEE 802.3 (reflected, init and final XOR all ones) over 34 bytes: the 32 data
-  // bytes, lowest first, then the sequence number (zero for link-control words), then the kind.
+  // bytes, lowest first, then the kind, then the sequence number (zero for link-control words).
+  // The kind goes before the sequence number because the other order lets one 3-bit error turn a
+  // poisoned word into a control word.
   function automatic logic [31:0] ck_crc32_update(input logic [31:0] crc,
                                                   input logic [7:0] byte_in);
     logic [31:0] c;
@@ -309,8 +311,8 @@ package ck_pkg;
     for (int byte_index = 0; byte_index < FLIT_BYTES; byte_index++) begin
       crc = ck_crc32_update(crc, data[8*byte_index+:8]);
     end
-    crc = ck_crc32_update(crc, seq);
     crc = ck_crc32_update(crc, {6'd0, kind});
+    crc = ck_crc32_update(crc, seq);
     return ~crc;
   endfunction
 
@@ -448,6 +450,14 @@ package ck_pkg;
     logic [NUM_CLASSES-1:0][1:0] esc_free;  // free escape credits per class, 0 to 2
   } ck_credit_state_t;
 
+  // Output VC chosen for one bid by the VC allocator, valid only with a credit.
+  typedef struct packed {
+    logic     valid;
+    logic     old;       // head has waited past the age limit
+    ck_port_e out_port;
+    ck_vc_t   out_vc;
+  } ck_vc_req_t;
+
   // NETWORK INTERFACE
   typedef enum logic [3:0] {OP_PUT = 4'h0} ck_opcode_e;
 
@@ -561,7 +571,7 @@ package ck_pkg;
   } ck_inject_evt_t;
 
   typedef struct packed {
-    logic pkt_ejected;
+    logic [1:0] pkt_ejected;  // packets taken from the host outputs this cycle, 0 to 2
     logic drop_pkt;     // packet matching no state
     logic nack_sent;    // tracker full at allocation
     logic write_error;  // AXI write response with an error
