@@ -326,6 +326,53 @@ counter has saturated is old. Among the bids for one output old bids win, and bi
 age are served round robin. The order in which bids from different inputs are granted is
 otherwise free.
 
+Router core ports
+~~~~~~~~~~~~~~~~~
+
+The router core ``ck_router`` has a testbench of its own, so its ports are part of this
+specification. Every port index is a router port (0 to 5 links, 6 and 7 host ports).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``route_cfg``
+     - in
+     - node coordinates, ring sizes, datelines, adaptive enable (``ck_route_cfg_t``)
+   * - ``in_valid[p]``, ``in_flit[p]``
+     - in
+     - one flit per cycle into input ``p``, with no ready; the sender holds a credit for every
+       packet it starts
+   * - ``in_free_valid[p]``, ``in_free_vc[p]``
+     - out
+     - input ``p`` freed the space of one packet of that VC (a one-cycle pulse per packet)
+   * - ``in_occupancy[p][v]``
+     - out
+     - packets of VC ``v`` held by input ``p``, counting a packet still arriving
+   * - ``out_valid[p]``, ``out_flit[p]``, ``out_ready[p]``
+     - out, out, in
+     - one flit per cycle out of output ``p`` when valid and ready are both high; ready may drop
+       at any time, also inside a packet
+   * - ``out_credit[p][v]``
+     - in
+     - number of packets of VC ``v`` freed downstream of output ``p`` in this cycle (0 to 15), not a
+       cumulative count
+   * - ``out_restart[p]``
+     - in
+     - one-cycle pulse: the partner was reset, each count of output ``p`` becomes the packets
+       granted to it and not yet started
+   * - ``out_load[p]``, ``out_load_count[p][v]``
+     - in
+     - one-cycle pulse: this side was reset, add the partner's occupancy to each count
+   * - ``evt[p]``
+     - out
+     - event pulses (``ck_router_evt_t``) for the counters
+
+A flit leaving a link output has ``vc`` set to its output VC and, in a header, the lookahead
+fields for the next router. The link region of a header is carried through unchanged.
+
 Throughput measurement
 ~~~~~~~~~~~~~~~~~~~~~~
 
