@@ -1,0 +1,170 @@
+// Router core: eight input units, allocators, crossbar and eight output units.
+module ck_router
+  import ck_pkg::*;
+#(
+    parameter ck_cfg_t CFG = CK_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input ck_route_cfg_t route_cfg,
+    // INPUTS
+    input logic [NUM_PORTS-1:0] in_valid,
+    input ck_flit_t [NUM_PORTS-1:0] in_flit,
+    output logic [NUM_PORTS-1:0] in_free_valid,  // one packet slot freed
+    output ck_vc_t [NUM_PORTS-1:0] in_free_vc,
+    output logic [NUM_PORTS-1:0][NUM_VCS-1:0][OCC_W-1:0] in_occupancy,
+    // OUTPUTS
+    output logic [NUM_PORTS-1:0] out_valid,
+    output ck_flit_t [NUM_PORTS-1:0] out_flit,
+    input logic [NUM_PORTS-1:0] out_ready,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] out_credit,
+    input logic [NUM_PORTS-1:0] out_restart,  // partner reset seen
+    input logic [NUM_PORTS-1:0] out_load,  // own reset, partner occupancy
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][OCC_W-1:0] out_load_count,
+    // EVENTS
+    output ck_router_evt_t [NUM_PORTS-1:0] evt
+);
+
+  // INTERNAL
+  ck_bid_t          [NUM_PORTS-1:0][NUM_VCS-1:0][          1:0] bid;
+  logic             [NUM_PORTS-1:0]                             in_busy;
+  logic             [NUM_PORTS-1:0]                             in_last;
+  ck_grant_t        [NUM_PORTS-1:0]                             grant;
+  ck_grant_t        [NUM_PORTS-1:0]                             take;
+  logic             [NUM_PORTS-1:0]                             out_busy;
+  logic             [NUM_PORTS-1:0]                             accept;
+  ck_vc_req_t       [NUM_PORTS-1:0][NUM_VCS-1:0][          1:0] vc_req;
+  logic             [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] head_ports;
+  logic             [NUM_PORTS-1:0]                             stall;
+  ck_credit_state_t [NUM_PORTS-1:0]                             credit_state;
+  logic             [NUM_PORTS-1:0]                             read_valid;
+  ck_port_e         [NUM_PORTS-1:0]                             read_port;
+  ck_flit_t         [NUM_PORTS-1:0]                             read_flit;
+  logic             [NUM_PORTS-1:0]                             xbar_enable;
+  logic             [NUM_PORTS-1:0]                             xbar_valid;
+  ck_flit_t         [NUM_PORTS-1:0]                             xbar_flit;
+  logic             [NUM_PORTS-1:0]                             escape_entry;
+  logic             [NUM_PORTS-1:0]                             flit_out;
+
+  // INPUT UNITS
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_input
+    ck_ibuf #(
+        .CFG    (CFG),
+        .IN_PORT(ck_port_e'(port))
+    ) u_ibuf (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .route_cfg (route_cfg),
+        .in_valid  (in_valid[port]),
+        .in_flit   (in_flit[port]),
+        .free_valid(in_free_valid[port]),
+        .free_vc   (in_free_vc[port]),
+        .occupancy (in_occupancy[port]),
+        .bid       (bid[port]),
+        .busy      (in_busy[port]),
+        .last      (in_last[port]),
+        .grant     (grant[port]),
+        .accept    (accept),
+        .out_valid (read_valid[port]),
+        .out_port  (read_port[port]),
+        .out_flit  (read_flit[port])
+    );
+  end
+
+  // ALLOCATION
+  ck_vcalloc #(
+      .CFG(CFG)
+  ) u_vcalloc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .bid         (bid),
+      .credit_state(credit_state),
+      .out_busy    (out_busy),
+      .grant       (grant),
+      .req         (vc_req),
+      .head_ports  (head_ports),
+      .stall       (stall)
+  );
+
+  ck_swalloc #(
+      .CFG(CFG)
+  ) u_swalloc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (vc_req),
+      .head_ports(head_ports),
+      .in_busy   (in_busy),
+      .in_last   (in_last),
+      .grant     (grant),
+      .take      (take),
+      .out_busy  (out_busy)
+  );
+
+  // CROSSBAR
+  // Every slice stays enabled until the power manager drives these.
+  assign xbar_enable = '1;
+
+  ck_xbar #(
+      .CFG(CFG)
+  ) u_xbar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (xbar_enable),
+      .in_valid (read_valid),
+      .in_port  (read_port),
+      .in_flit  (read_flit),
+      .out_valid(xbar_valid),
+      .out_flit (xbar_flit)
+  );
+
+  // OUTPUT UNITS
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_output
+    ck_obuf #(
+        .CFG (CFG),
+        .PORT(ck_port_e'(port))
+    ) u_obuf (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .take            (take[port]),
+        .accept          (accept[port]),
+        .in_valid        (xbar_valid[port]),
+        .in_flit         (xbar_flit[port]),
+        .out_valid       (out_valid[port]),
+        .out_flit        (out_flit[port]),
+        .out_ready       (out_ready[port]),
+        .out_credit      (out_credit[port]),
+        .out_restart     (out_restart[port]),
+        .out_load        (out_load[port]),
+        .out_load_count  (out_load_count[port]),
+        .credit_state    (credit_state[port]),
+        .evt_escape_entry(escape_entry[port]),
+        .evt_flit_out    (flit_out[port])
+    );
+
+    assign evt[port].escape_entry = escape_entry[port];
+    assign evt[port].flit_out     = flit_out[port];
+    assign evt[port].stall        = stall[port];
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] check_granted;  // [output][input]
+
+  always_comb begin
+    check_granted = '0;
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      if (grant[in_port].valid) check_granted[grant[in_port].out_port][in_port] = 1'b1;
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
+    a_one_grant_per_output :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_granted[port]));
+    a_free_after_read :
+    assert property (@(posedge clk) disable iff (!rst_n) in_free_valid[port] |-> $past(
+        in_last[port]
+    ));
+  end
+`endif
+
+endmodule

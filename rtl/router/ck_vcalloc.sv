@@ -1,0 +1,161 @@
+// VC allocator: output VC of every bid under the class, dateline and escape rules, and head age.
+module ck_vcalloc
+  import ck_pkg::*;
+#(
+    parameter ck_cfg_t CFG = CK_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input ck_bid_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] bid,  // per input, 0 head, 1 second
+    input ck_credit_state_t [NUM_PORTS-1:0] credit_state,  // per output
+    input logic [NUM_PORTS-1:0] out_busy,  // per output, registered
+    input ck_grant_t [NUM_PORTS-1:0] grant,  // per input
+    output ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] req,
+    output logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] head_ports,  // head candidates
+    output logic [NUM_PORTS-1:0] stall  // per input
+);
+
+  // A head is old once its wait counter saturates at 511 cycles. A shorter limit lets holds
+  // idle outputs often enough at full load to cost several percent of throughput.
+  localparam int unsigned AGE_W = 9;
+
+  typedef logic [AGE_W-1:0] age_t;
+
+  if (CFG.num_ports != NUM_PORTS || CFG.num_vcs != NUM_VCS) begin : g_config_check
+    $error("ck_vcalloc is built for %0d ports of %0d VCs", NUM_PORTS, NUM_VCS);
+  end
+
+  age_t [NUM_PORTS-1:0][NUM_VCS-1:0] age;
+
+  // Lowest or highest set bit of a port mask, as a port number.
+  function automatic ck_port_e pick_port(input logic [NUM_LINKS-1:0] mask, input logic from_top);
+    ck_port_e port;
+    port = PORT_XP;
+    for (int index = 0; index < NUM_LINKS; index++) begin
+      logic [PORT_W-1:0] probe;
+      probe = from_top ? PORT_W'(index) : PORT_W'(NUM_LINKS - 1 - index);
+      if (mask[probe]) port = ck_port_e'(probe);
+    end
+    return port;
+  endfunction
+
+  // OUTPUT VC PER BID
+  // Adaptive bids prefer a productive port whose output is not joined, and the adaptive VC of
+  // the same kind as the input VC. The search order alternates with the input VC to spread load.
+  always_comb begin
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          ck_route_t                        route;
+          ck_credit_state_t                 dor_state;
+          logic             [NUM_LINKS-1:0] adapt_ok;
+          logic             [NUM_LINKS-1:0] adapt_idle;
+          logic                             need_two;
+          logic                             adaptive;
+          ck_port_e                         adapt_port;
+          ck_vc_kind_e                      adapt_kind;
+          ck_vc_kind_e                      other_kind;
+          ck_vc_req_t                       choice;
+
+          route     = bid[in_port][vc][slot].route;
+          dor_state = credit_state[route.dor_port];
+          need_two  = route.esc_enter;
+          adaptive  = !route.eject && route.adapt_ports != '0;
+
+          for (int port = 0; port < NUM_LINKS; port++) begin
+            adapt_ok[port] = route.adapt_ports[port] &&
+                (credit_state[port].avail[ck_vc(route.cls, KIND_A0)] ||
+                 credit_state[port].avail[ck_vc(route.cls, KIND_A1)]);
+            adapt_idle[port] = adapt_ok[port] && !out_busy[port];
+          end
+          adapt_port = pick_port(adapt_idle != '0 ? adapt_idle : adapt_ok, vc[0] ^ in_port[0]);
+          adapt_kind = ck_vc_kind(ck_vc_t'(vc)) == KIND_A1 ? KIND_A1 : KIND_A0;
+          other_kind = adapt_kind == KIND_A1 ? KIND_A0 : KIND_A1;
+          if (!credit_state[adapt_port].avail[ck_vc(route.cls, adapt_kind)]) begin
+            adapt_kind = other_kind;
+          end
+
+          choice = '0;
+          if (adaptive && adapt_ok != '0) begin
+            choice.valid    = 1'b1;
+            choice.out_port = adapt_port;
+            choice.out_vc   = ck_vc(route.cls, adapt_kind);
+          end else begin
+            // An adaptive packet that finds no adaptive VC enters escape at the ordered port.
+            if (adaptive) need_two = 1'b1;
+            choice.out_port = route.dor_port;
+            if (adaptive || (!route.eject && route.dor_kind == KIND_E)) begin
+              choice.out_vc = ck_vc(route.cls, KIND_E);
+              choice.valid  = dor_state.esc_free[route.cls] >= (need_two ? 2'd2 : 2'd1);
+            end else begin
+              choice.out_vc = ck_vc(route.cls, route.eject ? KIND_D0 : route.dor_kind);
+              choice.valid  = dor_state.avail[choice.out_vc];
+            end
+          end
+          choice.valid = choice.valid && bid[in_port][vc][slot].valid;
+          choice.len = bid[in_port][vc][slot].len;
+          choice.old = slot == 0 && age[in_port][vc] == '1;
+          req[in_port][vc][slot] = choice;
+        end
+
+        head_ports[in_port][vc] = NUM_PORTS'(bid[in_port][vc][0].route.adapt_ports);
+        head_ports[in_port][vc][bid[in_port][vc][0].route.dor_port] = 1'b1;
+      end
+    end
+  end
+
+  // HEAD AGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age <= '0;
+    end else begin
+      for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          logic head_granted;
+          head_granted = grant[in_port].valid && !grant[in_port].second
+                      && grant[in_port].in_vc == ck_vc_t'(vc);
+          if (!bid[in_port][vc][0].valid || head_granted) age[in_port][vc] <= '0;
+          else if (age[in_port][vc] != '1) age[in_port][vc] <= age[in_port][vc] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // STALL EVENTS
+  always_comb begin
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      logic waiting;
+      waiting = 1'b0;
+      for (int vc = 0; vc < NUM_VCS; vc++) waiting |= bid[in_port][vc][0].valid;
+      stall[in_port] = waiting && !grant[in_port].valid;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  for (genvar in_port = 0; in_port < NUM_PORTS; in_port++) begin : g_check
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+        a_class_kept :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          req[in_port][vc][slot].valid |->
+            ck_vc_class(
+            req[in_port][vc][slot].out_vc
+        ) == bid[in_port][vc][slot].route.cls);
+        a_escape_kept :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          req[in_port][vc][slot].valid && ck_vc_kind(
+            ck_vc_t'(vc)
+        ) == KIND_E && !bid[in_port][vc][slot].route.eject |-> ck_vc_kind(
+            req[in_port][vc][slot].out_vc
+        ) == KIND_E);
+        a_with_credit :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          req[in_port][vc][slot].valid |->
+            credit_state[req[in_port][vc][slot].out_port].avail[req[in_port][vc][slot].out_vc]);
+      end
+    end
+  end
+`endif
+
+endmodule
