@@ -1,0 +1,236 @@
+// Link layer of one torus port: framing, CRC, sequence, credits, bring-up.
+module ck_link
+  import ck_pkg::*;
+  import ck_link_pkg::*;
+#(
+    parameter ck_cfg_t CFG = CK_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    output ck_link_status_t status,
+    // PHY
+    output ck_phy_tx_t phy_tx,
+    input ck_phy_rx_t phy_rx,
+    // ROUTER OUTPUT SIDE
+    input logic tx_valid,
+    input ck_flit_t tx_flit,
+    output logic tx_ready,
+    output logic [NUM_VCS-1:0][CREDIT_CNT_W-1:0] tx_credit,  // packets freed by the partner
+    output logic tx_restart,  // partner came back fresh
+    output logic tx_load,  // this side is fresh
+    output logic [NUM_VCS-1:0][OCC_W-1:0] tx_load_count,
+    // ROUTER INPUT SIDE
+    output logic rx_valid,
+    output ck_flit_t rx_flit,
+    input logic rx_free_valid,
+    input ck_vc_t rx_free_vc,
+    input logic [NUM_VCS-1:0][OCC_W-1:0] rx_occupancy,
+    // EVENTS
+    output ck_link_evt_t evt
+);
+
+  // RECEIVER
+  ck_link_state_e state;
+  logic           fresh;
+  logic           seen;
+  logic           partner_fresh;
+  logic           partner_reset;
+  logic           retrain;
+  logic           restart_q;
+  logic           enter_up_q;
+  logic           carrier_request;
+  logic           region_base_q;
+  logic           region_block_q;
+  ck_rx_sync_t    sync;
+  ck_rx_info_t    info;
+  ck_seq_t        expected;
+  logic           nak_request;
+  logic           nak_sent;
+  logic           ack_request;
+  logic           rx_crc_error;
+  logic           rx_seq_error;
+  logic           rx_lost_packet;
+
+  ck_link_rx #(
+      .CFG(CFG)
+  ) u_rx (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .active         (state != LINK_DOWN),
+      .link_up        (state == LINK_UP),
+      .partner_reset  (partner_reset),
+      .retrain        (retrain),
+      .phy_valid      (phy_rx.valid),
+      .phy_word       (phy_rx.word),
+      .sync           (sync),
+      .info           (info),
+      .expected       (expected),
+      .nak_request    (nak_request),
+      .nak_sent       (nak_sent),
+      .ack_request    (ack_request),
+      .rx_valid       (rx_valid),
+      .rx_flit        (rx_flit),
+      .evt_crc_error  (rx_crc_error),
+      .evt_seq_error  (rx_seq_error),
+      .evt_lost_packet(rx_lost_packet)
+  );
+
+  // BRING-UP
+  ck_link_train u_train (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (enable),
+      .lock           (phy_rx.lock),
+      .word           (sync),
+      .state          (state),
+      .fresh          (fresh),
+      .seen           (seen),
+      .partner_fresh  (partner_fresh),
+      .partner_reset  (partner_reset),
+      .retrain        (retrain),
+      .restart_q      (restart_q),
+      .enter_up_q     (enter_up_q),
+      .carrier_request(carrier_request),
+      .region_base_q  (region_base_q),
+      .region_block_q (region_block_q),
+      .load_q         (tx_load),
+      .load_count_q   (tx_load_count)
+  );
+
+  assign tx_restart = restart_q;
+
+  // CREDITS
+  ck_credit_cnt_t local_count;
+
+  ck_link_credit u_credit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .free_valid  (rx_free_valid),
+      .free_vc     (rx_free_vc),
+      .local_count (local_count),
+      .region_valid(info.region_valid),
+      .region_count(info.credit),
+      .region_base (region_base_q),
+      .region_block(region_block_q),
+      .tx_credit   (tx_credit)
+  );
+
+  // TRANSMITTER
+  logic tx_replay;
+  logic tx_flit_sent;
+  logic tx_lost_word;
+  logic tx_lost_packet;
+
+  ck_link_tx #(
+      .CFG(CFG)
+  ) u_tx (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .state          (state),
+      .fresh          (fresh),
+      .seen           (seen),
+      .echo           (partner_fresh),
+      .partner_reset  (restart_q),
+      .enter_up       (enter_up_q),
+      .carrier_request(carrier_request),
+      .ack_in_valid   (info.region_valid),
+      .ack_in         (info.ack),
+      .nak_in_valid   (info.nak_valid),
+      .nak_in         (info.nak_seq),
+      .ack_value      (expected),
+      .nak_request    (nak_request),
+      .nak_sent       (nak_sent),
+      .ack_request    (ack_request),
+      .credit_count   (local_count),
+      .occupancy      (rx_occupancy),
+      .tx_valid       (tx_valid),
+      .tx_flit        (tx_flit),
+      .tx_ready       (tx_ready),
+      .phy_tx         (phy_tx),
+      .evt_replay     (tx_replay),
+      .evt_flit_tx    (tx_flit_sent),
+      .evt_lost_word  (tx_lost_word),
+      .evt_lost_packet(tx_lost_packet)
+  );
+
+  // STATUS AND EVENTS
+  logic [1:0] lost_packet_pending;
+  logic       retrain_q;
+  logic       partner_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_packet_pending <= '0;
+      retrain_q           <= 1'b0;
+      partner_reset_q     <= 1'b0;
+    end else begin
+      lost_packet_pending <= lost_packet_pending - 2'(lost_packet_pending != '0)
+                           + 2'(rx_lost_packet) + 2'(tx_lost_packet);
+      retrain_q <= retrain;
+      partner_reset_q <= partner_reset;
+    end
+  end
+
+  always_comb begin
+    status               = '0;
+    status.state         = state;
+    status.partner_fresh = partner_fresh;
+
+    evt                  = '0;
+    evt.crc_error        = rx_crc_error;
+    evt.seq_error        = rx_seq_error;
+    evt.replay           = tx_replay;
+    evt.retrain          = retrain_q;
+    evt.lost_word        = tx_lost_word;
+    evt.partner_reset    = partner_reset_q;
+    evt.lost_packet      = lost_packet_pending != '0;
+    evt.flit_tx          = tx_flit_sent;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Packets delivered and not yet freed, per VC, as the input buffer must see them.
+  logic [NUM_VCS-1:0][OCC_W-1:0] held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        held[vc] <= held[vc] + OCC_W'(rx_valid && rx_flit.head && rx_flit.vc == ck_vc_t'(vc))
+                  - OCC_W'(rx_free_valid && rx_free_vc == ck_vc_t'(vc));
+      end
+    end
+  end
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_held
+    a_held_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) held[vc] <= OCC_W'(VC_MAX_OUTSTANDING));
+    a_free_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rx_free_valid && rx_free_vc == ck_vc_t'(vc) |-> held[vc] != '0);
+  end
+
+  logic [31:0] held_total;
+
+  always_comb begin
+    held_total = '0;
+    for (int vc = 0; vc < NUM_VCS; vc++) held_total = held_total + 32'(held[vc]);
+  end
+
+  a_held_total :
+  assert property (@(posedge clk) disable iff (!rst_n) held_total <= CFG.ibuf_credits);
+  a_rx_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rx_valid, tx_ready, phy_tx.valid, tx_restart, tx_load}
+  ));
+  a_restart_load_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tx_restart && tx_load));
+  a_power_inputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {phy_rx.lp_ack, phy_rx.wake_det}
+  ));
+`endif
+
+endmodule
