@@ -1,0 +1,178 @@
+// Host command queues with acceptance checks and round-robin issue.
+module ck_inject_cmdq
+  import ck_pkg::*;
+  import ck_inject_pkg::*;
+#(
+    parameter ck_cfg_t CFG = CK_CFG_DEFAULT,
+    parameter type cmd_req_t = ck_cmd_req_t,
+    parameter type cmd_rsp_t = ck_cmd_rsp_t,
+    localparam int unsigned QUEUES = 4,
+    localparam int unsigned QID_W = 2
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  ck_sconn_t [CFG.send_conns-1:0] sconn,
+    // COMMANDS
+    input  cmd_req_t                       cmd_req,
+    output cmd_rsp_t                       cmd_rsp,
+    // QUEUE HEADS
+    output ck_cmd_t   [        QUEUES-1:0] head_cmd,
+    input  logic      [        QUEUES-1:0] head_ready,   // head may issue now
+    // ISSUE
+    output logic                           issue_valid,
+    output ck_cmd_t                        issue_cmd,
+    input  logic                           issue_ready,
+    // REFUSED COMMANDS
+    output logic                           bad_valid,
+    input  logic                           bad_ready,
+    output ck_cpl_t                        bad_cpl,
+    output logic                           cmd_error
+);
+
+  localparam int unsigned DEPTH = CFG.cmd_queue_depth;
+  localparam int unsigned BAD_DEPTH = 2;
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned BAD_CNT_W = $clog2(BAD_DEPTH + 1);
+
+  if (CFG.cmd_queues != QUEUES) begin : g_cfg_check
+    $error("ck_inject_cmdq: the queue id is %0d bits wide", QID_W);
+  end
+
+  // ACCEPTANCE
+  logic         [   QUEUES-1:0] head_valid;
+  logic                         running;
+  logic         [   QUEUES-1:0] queue_ready;
+  logic                         bad_in_ready;
+  logic                         accept;
+  logic                         desc_ok;
+  ck_cmd_desc_t                 desc;
+  logic         [    QID_W-1:0] qid;
+  ck_cmd_t                      cmd;
+  ck_cpl_t                      refused;
+  logic         [    CNT_W-1:0] queue_count  [QUEUES];
+  logic         [BAD_CNT_W-1:0] bad_count;
+
+  // Ready is held low until the first clock after reset, so nothing is taken in reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  assign desc = cmd_req.desc;
+  assign qid  = cmd_req.qid;
+
+  always_comb begin
+    desc_ok = desc.opcode == OP_PUT;
+    if (32'(desc.conn) >= CFG.send_conns || !sconn[desc.conn].enable) desc_ok = 1'b0;
+    if (desc.local_addr[4:0] != '0 || desc.remote_addr[4:0] != '0) desc_ok = 1'b0;
+    if (desc.length == '0 || 32'(desc.length) > MAX_MSG_BYTES) desc_ok = 1'b0;
+  end
+
+  assign cmd_rsp.ready = running && queue_ready[qid] && bad_in_ready;
+  assign accept = cmd_req.valid && cmd_rsp.ready;
+
+  // The packet count and the last packet's size are worked out here, off the issue path.
+  logic [MSG_LEN_W-1:0] last_byte;
+
+  assign last_byte = desc.length - 1'b1;
+
+  always_comb begin
+    cmd             = '0;
+    cmd.last_idx    = last_byte[PKT_IDX_W+7:8];
+    cmd.last_beats  = BEAT_CNT_W'(last_byte[7:5]) + 1'b1;
+    cmd.conn        = desc.conn;
+    cmd.local_addr  = desc.local_addr[ADDR_W-1:5];
+    cmd.remote_addr = desc.remote_addr[ADDR_W-1:5];
+    cmd.length      = desc.length;
+    cmd.tag         = desc.tag;
+    cmd.imm         = desc.imm;
+  end
+
+  always_comb begin
+    refused        = '0;
+    refused.status = ST_BAD_CMD;
+    refused.conn   = desc.conn;
+    refused.tag    = desc.tag;
+    refused.length = desc.length;
+  end
+
+  assign cmd_error = accept && !desc_ok;
+
+  logic unused_desc;
+
+  assign unused_desc = ^{desc.rsvd, last_byte[MSG_LEN_W-1], last_byte[4:0]};
+
+  // QUEUES
+  logic [QUEUES-1:0] queue_pop;
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    ck_fifo #(
+        .data_t(ck_cmd_t),
+        .DEPTH (DEPTH)
+    ) u_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (accept && desc_ok && qid == QID_W'(q)),
+        .in_ready (queue_ready[q]),
+        .in_data  (cmd),
+        .out_valid(head_valid[q]),
+        .out_ready(queue_pop[q]),
+        .out_data (head_cmd[q]),
+        .count    (queue_count[q])
+    );
+  end
+
+  ck_fifo #(
+      .data_t(ck_cpl_t),
+      .DEPTH (BAD_DEPTH)
+  ) u_bad_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (cmd_error),
+      .in_ready (bad_in_ready),
+      .in_data  (refused),
+      .out_valid(bad_valid),
+      .out_ready(bad_ready),
+      .out_data (bad_cpl),
+      .count    (bad_count)
+  );
+
+  // ISSUE ARBITER
+  logic [QUEUES-1:0] eligible;
+  logic [QUEUES-1:0] grant;
+  logic [ QID_W-1:0] grant_idx;
+  logic              grant_valid;
+
+  assign eligible = head_valid & head_ready;
+
+  ck_rr_arb #(
+      .N(QUEUES)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (eligible),
+      .advance    (issue_ready),
+      .grant      (grant),
+      .grant_idx  (grant_idx),
+      .grant_valid(grant_valid)
+  );
+
+  assign issue_valid = grant_valid;
+  assign issue_cmd   = head_cmd[grant_idx];
+  assign queue_pop   = issue_ready ? grant : '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_issue_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_ready |-> $onehot(
+      grant & eligible
+  ));
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count[0] <= CNT_W'(DEPTH));
+  a_bad_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) bad_count <= BAD_CNT_W'(BAD_DEPTH));
+`endif
+
+endmodule
