@@ -1,0 +1,293 @@
+// Unit smoke testbench of ck_csr: register map, strobes, counters, interrupt and errors.
+module ck_csr_tb;
+  import ck_pkg::*;
+
+  localparam ck_cfg_t CFG = CK_CFG_DEFAULT;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  ck_apb_req_t apb_req;
+  ck_apb_rsp_t apb_rsp;
+  ck_route_cfg_t route_cfg;
+  ck_ni_cfg_t ni_cfg;
+  logic [NUM_LINKS-1:0] link_enable;
+  ck_link_status_t [NUM_LINKS-1:0] link_status;
+  ck_sconn_t [CFG.send_conns-1:0] sconn;
+  logic sconn_reset;
+  logic [CONN_W-1:0] sconn_reset_idx;
+  ck_rconn_t [CFG.recv_conns-1:0] rconn;
+  logic rconn_reset;
+  logic [CONN_W-1:0] rconn_reset_idx;
+  ck_link_evt_t [NUM_LINKS-1:0] link_evt;
+  ck_router_evt_t [NUM_PORTS-1:0] router_evt;
+  ck_inject_evt_t inject_evt;
+  ck_eject_evt_t eject_evt;
+  logic irq;
+
+  ck_csr #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .apb_req        (apb_req),
+      .apb_rsp        (apb_rsp),
+      .route_cfg      (route_cfg),
+      .ni_cfg         (ni_cfg),
+      .link_enable    (link_enable),
+      .link_status    (link_status),
+      .sconn          (sconn),
+      .sconn_reset    (sconn_reset),
+      .sconn_reset_idx(sconn_reset_idx),
+      .rconn          (rconn),
+      .rconn_reset    (rconn_reset),
+      .rconn_reset_idx(rconn_reset_idx),
+      .link_evt       (link_evt),
+      .router_evt     (router_evt),
+      .inject_evt     (inject_evt),
+      .eject_evt      (eject_evt),
+      .irq            (irq)
+  );
+
+  int errors = 0;
+  int sconn_resets = 0;
+  int last_sconn_reset = -1;
+  int rconn_resets = 0;
+  int last_rconn_reset = -1;
+
+  task automatic fail(string text);
+    $display("%%Error: %s", text);
+    errors++;
+  endtask
+
+  // APB MASTER
+  task automatic apb_access(input logic [15:0] addr, input bit write, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
+    int waited;
+    apb_req.paddr   <= addr;
+    apb_req.pwrite  <= write;
+    apb_req.pwdata  <= data;
+    apb_req.pstrb   <= write ? strb : 4'h0;
+    apb_req.psel    <= 1'b1;
+    apb_req.penable <= 1'b0;
+    @(posedge clk);
+    apb_req.penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!apb_rsp.pready && waited < 20);
+    if (waited > 1) fail($sformatf("%0d wait states at %h", waited - 1, addr));
+    rdata  = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF,
+                    input bit error = 1'b0);
+    logic [31:0] rdata;
+    bit slverr;
+    apb_access(addr, 1'b1, data, strb, rdata, slverr);
+    if (slverr != error) fail($sformatf("write %h: pslverr %0d", addr, slverr));
+  endtask
+
+  task automatic rd_check(input logic [15:0] addr, input logic [31:0] expected,
+                          input bit error = 1'b0);
+    logic [31:0] rdata;
+    bit slverr;
+    apb_access(addr, 1'b0, '0, '0, rdata, slverr);
+    if (slverr != error) fail($sformatf("read %h: pslverr %0d", addr, slverr));
+    if (rdata !== expected) fail($sformatf("read %h: %h, expected %h", addr, rdata, expected));
+  endtask
+
+  // EVENT PULSES
+  task automatic pulse_link(input int link, input int kind);
+    link_evt[link] <= ck_link_evt_t'(8'h80 >> kind);
+    @(posedge clk);
+    link_evt[link] <= '0;
+    @(posedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && sconn_reset) begin
+      sconn_resets++;
+      last_sconn_reset = int'(sconn_reset_idx);
+    end
+    if (rst_n && rconn_reset) begin
+      rconn_resets++;
+      last_rconn_reset = int'(rconn_reset_idx);
+    end
+  end
+
+  initial begin
+    apb_req = '0;
+    link_status = '0;
+    link_evt = '0;
+    router_evt = '0;
+    inject_evt = '0;
+    eject_evt = '0;
+
+    // no ready in reset, even with an access waiting
+    apb_req.psel  <= 1'b1;
+    apb_req.paddr <= 16'h000;
+    repeat (3) @(posedge clk);
+    apb_req.penable <= 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      if (apb_rsp.pready) fail("PREADY in reset");
+    end
+    apb_req.psel <= 1'b0;
+    apb_req.penable <= 1'b0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // reset values
+    rd_check(16'h000, 32'h434B_0100);
+    rd_check(16'h004, 32'h0);
+    rd_check(16'h008, 32'h0001_0101);
+    rd_check(16'h00C, 32'h0);
+    rd_check(16'h014, 32'd4096);
+    rd_check(16'h018, 32'h0);
+    rd_check(16'h024, 32'h0);
+
+    // read-write fields, unused bits read zero
+    wr(16'h004, 32'hFFFF_FFFF);
+    rd_check(16'h004, 32'h001F_1F1F);
+    @(posedge clk);
+    if (route_cfg.here != '{z: 5'd31, y: 5'd31, x: 5'd31}) fail("NODE output");
+    wr(16'h008, 32'h0004_0302);
+    rd_check(16'h008, 32'h0004_0302);
+    wr(16'h008, 32'h0021_0000);  // 33 is illegal and ignored
+    rd_check(16'h008, 32'h0004_0302);
+    wr(16'h008, 32'h0020_0000, 4'b0100);
+    rd_check(16'h008, 32'h0020_0302);
+    @(posedge clk);
+    if (route_cfg.ring[2] != 6'd32 || route_cfg.ring[0] != 6'd2) fail("RING output");
+    wr(16'h00C, 32'h0001_0100);
+    @(posedge clk);
+    if (route_cfg.dateline[1] != 5'd1) fail("DATELINE output");
+    wr(16'h010, 32'h1);
+    @(posedge clk);
+    if (!route_cfg.adaptive_en) fail("MODE output");
+    wr(16'h014, 32'hFFFF_FFFF);
+    rd_check(16'h014, 32'h001F_FFFF);
+    wr(16'h018, 32'h0012_3456, 4'b0011);
+    rd_check(16'h018, 32'h0000_3456);
+    @(posedge clk);
+    if (ni_cfg.msg_timeout != 24'h3456) fail("MSG_TIMEOUT output");
+    wr(16'h01C, 32'h3F);
+    @(posedge clk);
+    if (link_enable != 6'h3F) fail("LINK_ENABLE output");
+    wr(16'h040, 32'hABCD_1234);
+    rd_check(16'h040, 32'h0000_1234);
+
+    // read-only registers ignore writes without an error
+    wr(16'h000, 32'h0);
+    rd_check(16'h000, 32'h434B_0100);
+    link_status[1] = '{partner_fresh: 1'b1, state: LINK_UP};
+    link_status[5] = '{partner_fresh: 1'b0, state: LINK_TRAIN};
+    rd_check(16'h020, 32'h0000_8000 | (32'h6 << 3));
+
+    // connection tables
+    wr(16'h100 + 8 * 5, 32'h8003_0201);
+    wr(16'h104 + 8 * 5, 32'h000A_102A);
+    rd_check(16'h100 + 8 * 5, 32'h8003_0201);
+    rd_check(16'h104 + 8 * 5, 32'h000A_102A);
+    @(posedge clk);
+    if (!sconn[5].enable || sconn[5].dst !=
+        '{z: 5'd3, y: 5'd2, x: 5'd1}
+        || sconn[5].remote_conn != 6'h2A || sconn[5].window != 5'd16 || sconn[5].gen != 4'hA)
+      fail("SCONN output");
+    wr(16'h104 + 8 * 5, 32'h0000_1100);  // window 17 ignored
+    rd_check(16'h104 + 8 * 5, 32'h0000_1000);
+    wr(16'h300 + 8 * 63, 32'h8004_0506);
+    wr(16'h304 + 8 * 63, 32'h0000_3B07);
+    rd_check(16'h304 + 8 * 63, 32'h0000_3B07);
+    @(posedge clk);
+    if (!rconn[63].enable || rconn[63].src !=
+        '{z: 5'd4, y: 5'd5, x: 5'd6}
+        || rconn[63].remote_conn != 6'h3B || rconn[63].gen != 4'h7)
+      fail("RCONN output");
+
+    // last entries of both tables, written back to back
+    wr(16'h100 + 8 * 63, 32'h8000_0001);
+    wr(16'h104 + 8 * 63, 32'h0007_103F);
+    wr(16'h300 + 8 * 63, 32'h8000_0001);
+    wr(16'h304 + 8 * 63, 32'h0000_3F07);
+    rd_check(16'h100 + 8 * 63, 32'h8000_0001);
+    rd_check(16'h104 + 8 * 63, 32'h0007_103F);
+
+    // connection resets
+    wr(16'h030, 32'd17);
+    wr(16'h034, 32'd42);
+    wr(16'h034, 32'd43, 4'b0000);
+    repeat (2) @(posedge clk);
+    if (sconn_resets != 1 || last_sconn_reset != 17) fail("SCONN_RESET pulse");
+    if (rconn_resets != 1 || last_rconn_reset != 42)
+      fail($sformatf("RCONN_RESET pulse %0d %0d", rconn_resets, last_rconn_reset));
+    rd_check(16'h030, 32'h0);
+
+    // counters
+    repeat (3) pulse_link(2, 2);
+    rd_check(16'h800 + 16'h20 * 2 + 4 * 2, 32'd3);
+    rd_check(16'h800 + 16'h20 * 2 + 4 * 7, 32'd0);
+    router_evt[7].stall <= 1'b1;
+    repeat (5) @(posedge clk);
+    router_evt[7].stall <= 1'b0;
+    rd_check(16'hA00 + 16'h10 * 7 + 4 * 2, 32'd5);
+    eject_evt.pkt_ejected <= 2'd2;
+    @(posedge clk);
+    eject_evt.pkt_ejected <= 2'd1;
+    @(posedge clk);
+    eject_evt.pkt_ejected <= 2'd0;
+    rd_check(16'hB00 + 4 * 4, 32'd3);
+    wr(16'hB00 + 4 * 4, 32'h0);
+    rd_check(16'hB00 + 4 * 4, 32'd0);
+    wr(16'h800 + 16'h20 * 2 + 4 * 2, 32'h0, 4'b0000);
+    rd_check(16'h800 + 16'h20 * 2 + 4 * 2, 32'd3);
+
+    // interrupt
+    rd_check(16'h024, 32'h0);  // replay is counted but raises no interrupt
+    if (irq) fail("irq without enable");
+    eject_evt.drop_pkt <= 1'b1;
+    @(posedge clk);
+    eject_evt.drop_pkt <= 1'b0;
+    rd_check(16'h024, 32'h0000_0080);
+    wr(16'h028, 32'h0000_0080);
+    @(posedge clk);
+    if (!irq) fail("irq with status and enable");
+    wr(16'h024, 32'h0000_0080);
+    @(posedge clk);
+    if (irq) fail("irq after clearing");
+    rd_check(16'h024, 32'h0);
+    rd_check(16'hB00 + 4 * 5, 32'd1);
+
+    // unmapped addresses
+    rd_check(16'h02C, 32'h0, 1'b1);
+    rd_check(16'h044, 32'h0, 1'b1);
+    rd_check(16'h600, 32'h0, 1'b1);
+    rd_check(16'hA0C, 32'h0, 1'b1);
+    rd_check(16'hB28, 32'h0, 1'b1);
+    rd_check(16'h8C0, 32'h0, 1'b1);
+    rd_check(16'hFFFC, 32'h0, 1'b1);
+    wr(16'h02C, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    rd_check(16'h004, 32'h001F_1F1F);
+
+    // PADDR[1:0] ignored
+    rd_check(16'h003, 32'h434B_0100);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #20000;
+    $display("%%Error: watchdog");
+    $finish;
+  end
+
+endmodule

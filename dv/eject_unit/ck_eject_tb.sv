@@ -1,0 +1,804 @@
+// Unit smoke testbench of ck_eject with a byte-level model of placement and completions.
+module ck_eject_tb;
+  import ck_pkg::*;
+
+  localparam ck_cfg_t CFG = CK_CFG_DEFAULT;
+  localparam int NCONN = CFG.recv_conns;
+  localparam int WATCHDOG = 400_000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // DUT
+  ck_route_cfg_t route_cfg;
+  ck_ni_cfg_t ni_cfg;
+  ck_rconn_t [NCONN-1:0] rconn;
+  logic rconn_reset;
+  logic [CONN_W-1:0] rconn_reset_idx;
+  logic [NUM_HOSTS-1:0] ej_valid;
+  ck_flit_t [NUM_HOSTS-1:0] ej_flit;
+  logic [NUM_HOSTS-1:0] ej_ready;
+  logic [NUM_HOSTS-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] ej_credit;
+  ck_axi_req_t axi_req;
+  ck_axi_rsp_t axi_rsp;
+  logic resp_valid;
+  logic resp_ready;
+  ck_resp_t resp;
+  logic rx_resp_valid;
+  ck_resp_t rx_resp;
+  logic scpl_valid;
+  logic scpl_ready;
+  ck_cpl_t scpl;
+  ck_cpl_req_t cpl_req;
+  ck_cpl_rsp_t cpl_rsp;
+  ck_eject_evt_t evt;
+
+  ck_eject #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .route_cfg      (route_cfg),
+      .ni_cfg         (ni_cfg),
+      .rconn          (rconn),
+      .rconn_reset    (rconn_reset),
+      .rconn_reset_idx(rconn_reset_idx),
+      .ej_valid       (ej_valid),
+      .ej_flit        (ej_flit),
+      .ej_ready       (ej_ready),
+      .ej_credit      (ej_credit),
+      .axi_req        (axi_req),
+      .axi_rsp        (axi_rsp),
+      .resp_valid     (resp_valid),
+      .resp_ready     (resp_ready),
+      .resp           (resp),
+      .rx_resp_valid  (rx_resp_valid),
+      .rx_resp        (rx_resp),
+      .scpl_valid     (scpl_valid),
+      .scpl_ready     (scpl_ready),
+      .scpl           (scpl),
+      .cpl_req        (cpl_req),
+      .cpl_rsp        (cpl_rsp),
+      .evt            (evt)
+  );
+
+  // SETTINGS
+  int unsigned seed;
+  string test_name;
+  int unsigned valid_pct = 80;
+  int unsigned aw_ready_pct = 70;
+  int unsigned w_ready_pct = 80;
+  int unsigned cpl_ready_pct = 70;
+  int unsigned resp_ready_pct = 70;
+  bit hold_cpl = 1'b0;
+  int unsigned b_latency = 6;
+  int errors = 0;
+  longint unsigned cycle = 0;
+
+  function automatic int unsigned urand(int unsigned limit);
+    return $urandom % limit;
+  endfunction
+
+  task automatic fail(string text);
+    $display("%%Error: t=%0d %s", cycle, text);
+    errors++;
+  endtask
+
+  // CONNECTION TABLE MODEL
+  function automatic ck_xyz_t conn_src(int conn);
+    return '{z: 5'(conn % 3), y: 5'(conn % 5), x: 5'(conn % 7 + 1)};
+  endfunction
+
+  function automatic ck_rconn_t conn_entry(int conn);
+    ck_rconn_t entry;
+    entry.remote_conn = CONN_W'(conn ^ 21);
+    entry.gen         = GEN_W'(conn + 3);
+    entry.src         = conn_src(conn);
+    entry.enable      = 1'b1;
+    return entry;
+  endfunction
+
+  // Payload byte k of a message, a pattern the design cannot derive from anything else.
+  function automatic logic [7:0] pattern(int conn, int seq, int k);
+    return 8'((conn * 131 + seq * 71 + k * 13 + (k >> 8) * 5) ^ 8'h5A);
+  endfunction
+
+  // HOST OUTPUT DRIVERS
+  ck_flit_t port_queue[NUM_HOSTS][$];
+  int unsigned packets_sent[NUM_HOSTS][NUM_VCS];
+  int unsigned credits_back[NUM_HOSTS][NUM_VCS];
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_drive
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        ej_valid[host] <= 1'b0;
+        ej_flit[host]  <= '0;
+      end else begin
+        if (ej_valid[host] && ej_ready[host]) void'(port_queue[host].pop_front());
+        if (ej_valid[host] && !ej_ready[host]) begin
+          ej_valid[host] <= 1'b1;
+        end else if (port_queue[host].size() > 0 && urand(100) < valid_pct) begin
+          ej_valid[host] <= 1'b1;
+          ej_flit[host]  <= port_queue[host][0];
+        end else begin
+          ej_valid[host] <= 1'b0;
+        end
+        for (int vc = 0; vc < NUM_VCS; vc++) credits_back[host][vc] += ej_credit[host][vc];
+      end
+    end
+  end
+
+  function automatic ck_flit_t header_flit(ck_hdr_t hdr, bit tail, bit poison = 1'b0);
+    ck_flit_t flit;
+    flit                           = '0;
+    flit.head                      = 1'b1;
+    flit.tail                      = tail;
+    flit.poison                    = poison;
+    flit.vc                        = ck_vc(ck_ptype_class(hdr.route.ptype), KIND_D0);
+    flit.data[$bits(ck_hdr_t)-1:0] = hdr;
+    return flit;
+  endfunction
+
+  // EXPECTATIONS
+  typedef struct {
+    int          conn;
+    int          seq;
+    int          length;
+    logic [31:0] imm;
+    ck_status_e  status;
+  } cpl_exp_t;
+
+  typedef struct {
+    ck_ptype_e  ptype;
+    int         conn;
+    int         seq;
+    ck_status_e status;
+  } resp_exp_t;
+
+  typedef struct {
+    int              conn;
+    int              seq;
+    longint unsigned base;
+    int              total;
+    int              poison_beat;  // beat index within the message, -1 for none
+  } placed_t;
+
+  cpl_exp_t exp_cpl[NCONN][$];
+  resp_exp_t exp_resp[$];
+  placed_t placed[$];
+  ck_cpl_t exp_scpl[$];
+  ck_resp_t exp_rx[NUM_HOSTS][$];
+  bit allow_nack = 1'b0;
+  int exp_drop = 0;
+  int exp_nack = 0;
+  int exp_gap = 0;
+  int exp_write_err = 0;
+  int exp_timeout = 0;
+  int seen_drop = 0;
+  int seen_nack = 0;
+  int seen_gap = 0;
+  int seen_write_err = 0;
+  int seen_timeout = 0;
+  int seen_ejected = 0;
+  int sent_packets = 0;
+  int nack_seen_seq[int];  // conn * 65536 + seq
+  longint unsigned error_bursts[longint unsigned];  // burst addresses answered with SLVERR
+
+  // Packets of one message as the sender forms them.
+  task automatic send_message(int host, int conn, int seq, longint unsigned base, int total,
+                              logic [31:0] imm, int poison_beat = -1, bit drop_rest = 0,
+                              int gen_delta = 0, bit bad_src = 0, bit skip_next = 0);
+    int packets;
+    packets = (total + 255) / 256;
+    for (int packet = 0; packet < packets; packet++) begin
+      ck_hdr_t hdr;
+      int bytes;
+      int len;
+      if (packet > 0 && skip_next) break;
+      bytes = total - 256 * packet > 256 ? 256 : total - 256 * packet;
+      len = (bytes + 31) / 32;
+      hdr = '0;
+      hdr.route.dst = '{z: 5'd1, y: 5'd2, x: 5'd3};
+      hdr.route.src = conn_src(conn);
+      if (bad_src) hdr.route.src.x = hdr.route.src.x + 1'b1;
+      hdr.route.dst_host = host[0];
+      hdr.route.len = LEN_W'(len);
+      hdr.route.ptype = packet == 0 ? PT_EAGER_FIRST : PT_EAGER_NEXT;
+      hdr.conn = CONN_W'(conn);
+      hdr.gen = GEN_W'(conn + 3 + gen_delta);
+      hdr.seq = MSG_SEQ_W'(seq);
+      if (packet == 0) begin
+        hdr.msg.first.addr  = ADDR_W'(base);
+        hdr.msg.first.total = MSG_LEN_W'(total);
+        hdr.msg.first.imm   = imm;
+      end else begin
+        hdr.msg.data.offset = OFFSET_W'(256 * packet);
+      end
+      port_queue[host].push_back(header_flit(hdr, 1'b0));
+      for (int beat = 0; beat < len; beat++) begin
+        ck_flit_t flit;
+        int beat_index;
+        flit = '0;
+        flit.vc = ck_vc(CLASS_REQ, KIND_D0);
+        flit.tail = beat == len - 1;
+        beat_index = packet * 8 + beat;
+        flit.poison = beat_index == poison_beat;
+        for (int k = 0; k < 32; k++) begin
+          int offset;
+          offset = 256 * packet + 32 * beat + k;
+          flit.data[8*k+:8] = offset < total ? pattern(conn, seq, offset) : 8'hEE;
+        end
+        port_queue[host].push_back(flit);
+      end
+      packets_sent[host][0]++;
+      sent_packets++;
+    end
+  endtask
+
+  task automatic expect_message(int conn, int seq, longint unsigned base, int total,
+                                logic [31:0] imm, ck_status_e status, int poison_beat = -1);
+    placed_t entry;
+    exp_cpl[conn].push_back('{conn, seq, total, imm, status});
+    exp_resp.push_back('{PT_ACK, conn, seq, status});
+    entry.conn = conn;
+    entry.seq = seq;
+    entry.base = base;
+    entry.total = total;
+    entry.poison_beat = poison_beat;
+    placed.push_back(entry);
+  endtask
+
+  // AXI WRITE SLAVE
+  logic [7:0] memory[longint unsigned];
+  ck_axi_ax_t aw_queue[$];
+  int w_beat = 0;
+  longint unsigned b_due[$];
+  logic [1:0] b_resp[$];
+
+  logic aw_ready_q;
+  logic w_ready_q;
+  logic b_valid_q;
+  logic [1:0] b_resp_q;
+
+  always_comb begin
+    axi_rsp          = '0;
+    axi_rsp.aw_ready = aw_ready_q;
+    axi_rsp.w_ready  = w_ready_q;
+    axi_rsp.b_valid  = b_valid_q;
+    axi_rsp.b.resp   = b_resp_q;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready_q <= 1'b0;
+      w_ready_q  <= 1'b0;
+      b_valid_q  <= 1'b0;
+      b_resp_q   <= '0;
+    end else begin
+      if (axi_req.aw_valid && axi_rsp.aw_ready) aw_queue.push_back(axi_req.aw);
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        if (aw_queue.size() == 0) begin
+          fail("W beat before its AW");
+        end else begin
+          longint unsigned address;
+          address = aw_queue[0].addr + 32 * w_beat;
+          if (aw_queue[0].size != 3'd5 || aw_queue[0].burst != AXI_BURST_INCR)
+            fail("AW size or burst type");
+          if ((aw_queue[0].addr & 'hFFF) + 32 * (aw_queue[0].len + 1) > 4096)
+            fail($sformatf("burst at %h crosses 4 KB", aw_queue[0].addr));
+          for (int k = 0; k < 32; k++) begin
+            if (axi_req.w.strb[k]) memory[address+k] = axi_req.w.data[8*k+:8];
+          end
+          if (axi_req.w.last != (w_beat == aw_queue[0].len)) fail("WLAST on the wrong beat");
+          if (axi_req.w.last) begin
+            b_due.push_back(cycle + b_latency + urand(4));
+            b_resp.push_back(error_bursts.exists(aw_queue[0].addr
+                             ) ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+            void'(aw_queue.pop_front());
+            w_beat = 0;
+          end else begin
+            w_beat++;
+          end
+        end
+      end
+      // B responses in order, each no earlier than its due cycle
+      if (!b_valid_q || axi_req.b_ready) begin
+        if (b_valid_q) begin
+          void'(b_due.pop_front());
+          void'(b_resp.pop_front());
+        end
+        if (b_due.size() > 0 && b_due[0] <= cycle) begin
+          b_valid_q <= 1'b1;
+          b_resp_q  <= b_resp[0];
+        end else begin
+          b_valid_q <= 1'b0;
+        end
+      end
+      aw_ready_q <= urand(100) < aw_ready_pct;
+      w_ready_q  <= urand(100) < w_ready_pct;
+    end
+  end
+
+  // COMPLETION AND RESPONSE SINKS
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      cpl_rsp.ready <= 1'b0;
+      resp_ready    <= 1'b0;
+    end else begin
+      if (cpl_req.valid && cpl_rsp.ready) begin
+        if (!cpl_req.cpl.recv) begin
+          if (exp_scpl.size() == 0 || exp_scpl[0] != cpl_req.cpl)
+            fail("unexpected send completion");
+          else void'(exp_scpl.pop_front());
+        end else begin
+          int conn;
+          conn = int'(cpl_req.cpl.conn);
+          if (exp_cpl[conn].size() == 0) begin
+            fail($sformatf("unexpected receive completion conn %0d seq %0d", conn, cpl_req.cpl.seq
+                 ));
+          end else begin
+            cpl_exp_t expected;
+            expected = exp_cpl[conn].pop_front();
+            if (int'(cpl_req.cpl.seq) != expected.seq || int'(cpl_req.cpl.length) != expected.length
+                || cpl_req.cpl.status != expected.status || cpl_req.cpl.imm != expected.imm) begin
+              fail($sformatf(
+                   "completion conn %0d: seq %0d len %0d st %0d imm %h, expected seq %0d len %0d st %0d imm %h",
+                   conn,
+                   cpl_req.cpl.seq,
+                   cpl_req.cpl.length,
+                   cpl_req.cpl.status,
+                   cpl_req.cpl.imm,
+                   expected.seq,
+                   expected.length,
+                   expected.status,
+                   expected.imm
+                   ));
+            end
+          end
+        end
+      end
+      if (resp_valid && resp_ready) begin
+        int found;
+        int conn;
+        found = -1;
+        conn  = int'(resp.conn) ^ 21;
+        for (int index = 0; index < exp_resp.size(); index++) begin
+          if (found < 0 && exp_resp[index].ptype == resp.ptype && exp_resp[index].conn == conn
+              && exp_resp[index].seq == int'(resp.seq))
+            found = index;
+        end
+        if (found < 0 && allow_nack && resp.ptype == PT_NACK) begin
+          nack_seen_seq[conn*65536+int'(resp.seq)] = 1;
+        end else if (found < 0) begin
+          fail($sformatf(
+               "unexpected response %s conn %0d seq %0d", resp.ptype.name(), conn, resp.seq));
+        end else begin
+          if (resp.status != exp_resp[found].status || resp.dst != conn_src(
+                  conn
+              ) || resp.gen != GEN_W'(conn + 3))
+            fail($sformatf("response fields for conn %0d seq %0d", conn, resp.seq));
+          if (resp.ptype == PT_NACK) nack_seen_seq[conn*65536+int'(resp.seq)] = 1;
+          exp_resp.delete(found);
+        end
+      end
+      if (rx_resp_valid) begin
+        if (exp_rx[0].size() != 0 && exp_rx[0][0] == rx_resp) void'(exp_rx[0].pop_front());
+        else if (exp_rx[1].size() != 0 && exp_rx[1][0] == rx_resp) void'(exp_rx[1].pop_front());
+        else fail($sformatf("unexpected received response %p", rx_resp));
+      end
+      cpl_rsp.ready <= !hold_cpl && urand(100) < cpl_ready_pct;
+      resp_ready    <= urand(100) < resp_ready_pct;
+      seen_drop += int'(evt.drop_pkt);
+      seen_nack += int'(evt.nack_sent);
+      seen_gap += int'(evt.seq_gap);
+      seen_write_err += int'(evt.write_error);
+      seen_timeout += int'(evt.timeout);
+      seen_ejected += int'(evt.pkt_ejected);
+    end
+  end
+
+  // SEND COMPLETIONS FROM THE INJECTION SIDE
+  ck_cpl_t scpl_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scpl_valid <= 1'b0;
+      scpl       <= '0;
+    end else begin
+      if (scpl_valid && scpl_ready) void'(scpl_queue.pop_front());
+      if (scpl_valid && !scpl_ready) scpl_valid <= 1'b1;
+      else if (scpl_queue.size() > 0 && urand(4) == 0) begin
+        scpl_valid <= 1'b1;
+        scpl       <= scpl_queue[0];
+      end else scpl_valid <= 1'b0;
+    end
+  end
+
+  task automatic add_scpl(int tag);
+    ck_cpl_t record;
+    record        = '0;
+    record.recv   = 1'b0;
+    record.tag    = TAG_W'(tag);
+    record.conn   = CONN_W'(tag % 64);
+    record.seq    = MSG_SEQ_W'(tag);
+    record.status = ST_OK;
+    scpl_queue.push_back(record);
+    exp_scpl.push_back(record);
+  endtask
+
+  // RESPONSE PACKETS TO THE INJECTION SIDE
+  task automatic send_response(int host, ck_ptype_e ptype, int conn, int seq, ck_status_e status);
+    ck_hdr_t  hdr;
+    ck_resp_t expected;
+    hdr = '0;
+    hdr.route.src = conn_src(conn);
+    hdr.route.ptype = ptype;
+    hdr.conn = CONN_W'(conn);
+    hdr.gen = GEN_W'(conn);
+    hdr.seq = MSG_SEQ_W'(seq);
+    if (ptype == PT_CTS) begin
+      hdr.msg.cts.tracker = TRACKER_W'(seq);
+      hdr.msg.cts.xfer    = XFER_W'(conn);
+    end else begin
+      hdr.msg.ack.status = status;
+    end
+    port_queue[host].push_back(header_flit(hdr, 1'b1));
+    packets_sent[host][5]++;
+    sent_packets++;
+    expected = '0;
+    expected.ptype = ptype;
+    expected.dst = conn_src(conn);
+    expected.conn = CONN_W'(conn);
+    expected.gen = GEN_W'(conn);
+    expected.seq = MSG_SEQ_W'(seq);
+    expected.status = ptype == PT_CTS ? ST_OK : status;
+    expected.tracker = ptype == PT_CTS ? TRACKER_W'(seq) : '0;
+    expected.xfer = ptype == PT_CTS ? XFER_W'(conn) : '0;
+    // The two outputs may deliver in either order, so order is kept per output only.
+    exp_rx[host].push_back(expected);
+  endtask
+
+  // WAITING AND FINAL CHECKS
+  function automatic bit all_done();
+    if (port_queue[0].size() != 0 || port_queue[1].size() != 0 || exp_resp.size() != 0) return 0;
+    if (exp_scpl.size() != 0 || b_due.size() != 0 || aw_queue.size() != 0) return 0;
+    if (exp_rx[0].size() != 0 || exp_rx[1].size() != 0) return 0;
+    for (int conn = 0; conn < NCONN; conn++) if (exp_cpl[conn].size() != 0) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_done(int limit = 100_000);
+    int waited;
+    waited = 0;
+    while (!all_done() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    if (!all_done()) fail("traffic did not drain");
+  endtask
+
+  task automatic check_memory();
+    longint unsigned expected_bytes;
+    expected_bytes = 0;
+    foreach (placed[index]) begin
+      for (int k = 0; k < placed[index].total; k++) begin
+        longint unsigned address;
+        address = placed[index].base + k;
+        if (placed[index].poison_beat == k / 32) begin
+          if (memory.exists(address)) fail($sformatf("poisoned byte written at %h", address));
+        end else begin
+          expected_bytes++;
+          if (!memory.exists(address)) begin
+            fail(
+                $sformatf(
+                "byte %0d of conn %0d seq %0d not written", k, placed[index].conn, placed[index].seq
+                ));
+            break;
+          end else if (memory[address] != pattern(placed[index].conn, placed[index].seq, k)) begin
+            fail($sformatf(
+                 "byte %0d of conn %0d seq %0d wrong", k, placed[index].conn, placed[index].seq));
+            break;
+          end
+        end
+      end
+    end
+    if (longint'(memory.size()) != expected_bytes)
+      fail($sformatf("%0d bytes written, %0d expected", memory.size(), expected_bytes));
+  endtask
+
+  task automatic check_counts();
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        if (packets_sent[host][vc] != credits_back[host][vc])
+          fail($sformatf(
+               "host %0d vc %0d: %0d packets, %0d credits",
+               host,
+               vc,
+               packets_sent[host][vc],
+               credits_back[host][vc]
+               ));
+      end
+    end
+    if (seen_ejected != sent_packets)
+      fail($sformatf("pkt_ejected %0d of %0d", seen_ejected, sent_packets));
+    if (seen_drop != exp_drop) fail($sformatf("drop_pkt %0d, expected %0d", seen_drop, exp_drop));
+    if (seen_nack != exp_nack) fail($sformatf("nack_sent %0d, expected %0d", seen_nack, exp_nack));
+    if (seen_gap != exp_gap) fail($sformatf("seq_gap %0d, expected %0d", seen_gap, exp_gap));
+    if (seen_write_err != exp_write_err)
+      fail($sformatf("write_error %0d, expected %0d", seen_write_err, exp_write_err));
+    if (seen_timeout != exp_timeout)
+      fail($sformatf("timeout %0d, expected %0d", seen_timeout, exp_timeout));
+  endtask
+
+  // TESTS
+  int next_seq[NCONN];
+  longint unsigned nack_base[int];
+
+  // Bases never overlap, so every byte written belongs to one message.
+  longint unsigned next_base = 64'h0000_1234_5000;
+
+  function automatic longint unsigned random_base(int total);
+    longint unsigned base;
+    base = next_base + 32 * urand(128);
+    next_base = (base + total + 4096 + 32 * urand(64)) & ~64'h1F;
+    return base;
+  endfunction
+
+  // Messages of many sizes on many connections, over both outputs.
+  task automatic test_random(int messages);
+    int sizes[] = '{1, 31, 32, 33, 255, 256, 257, 1000, 4096, 4097, 8192};
+    for (int index = 0; index < messages; index++) begin
+      int conn;
+      int total;
+      int seq;
+      longint unsigned base;
+      logic [31:0] imm;
+      conn  = urand(12) * 5;
+      total = urand(3) == 0 ? 1 + urand(3000) : sizes[urand(sizes.size())];
+      base  = random_base(total);
+      seq   = next_seq[conn]++;
+      imm   = $urandom;
+      expect_message(conn, seq, base, total, imm, ST_OK);
+      send_message(conn % 2, conn, seq, base, total, imm);
+      if (urand(8) == 0) add_scpl(index);
+      if (urand(6) == 0) send_response(urand(2), urand(2) ? PT_ACK : PT_CTS, conn, seq, ST_OK);
+      while (port_queue[conn%2].size() > 200) @(posedge clk);
+    end
+    wait_done();
+  endtask
+
+  // Poisoned beats, write errors and packets that match no state.
+  task automatic test_errors();
+    longint unsigned base;
+    // poisoned beat 3 of the first packet
+    base = random_base(600);
+    expect_message(2, 0, base, 600, 32'h1, ST_READ_ERR, 3);
+    send_message(0, 2, 0, base, 600, 32'h1, 3);
+    // poisoned beat in the second packet
+    base = random_base(600);
+    expect_message(2, 1, base, 600, 32'h2, ST_READ_ERR, 9);
+    send_message(0, 2, 1, base, 600, 32'h2, 9);
+    // a write error on the second burst
+    base = (random_base(512 + 4096) + 64'hFFF) & ~64'hFFF;
+    error_bursts[base+256] = 1;
+    expect_message(3, 0, base, 512, 32'h3, ST_WRITE_ERR);
+    send_message(1, 3, 0, base, 512, 32'h3);
+    exp_write_err++;
+    // wrong generation, wrong source, disabled connection: every packet dropped
+    send_message(0, 4, 0, random_base(300), 300, 0, -1, 0, 1);
+    exp_drop += 2;
+    send_message(0, 4, 0, random_base(300), 300, 0, -1, 0, 0, 1);
+    exp_drop += 2;
+    rconn[6].enable = 1'b0;
+    send_message(0, 6, 0, random_base(40), 40, 0);
+    exp_drop += 1;
+    // the connection still works afterwards
+    base = random_base(70);
+    expect_message(4, 0, base, 70, 32'h4, ST_OK);
+    send_message(0, 4, 0, base, 70, 32'h4);
+    // sequence gap: seq 1 missing, then an old seq 1 arrives and is dropped
+    base = random_base(64);
+    expect_message(8, 0, base, 64, 32'h10, ST_OK);
+    send_message(1, 8, 0, base, 64, 32'h10);
+    exp_cpl[8].push_back('{8, 1, 0, 32'h0, ST_SEQ_GAP});
+    exp_gap++;
+    base = random_base(300);
+    expect_message(8, 2, base, 300, 32'h12, ST_OK);
+    send_message(1, 8, 2, base, 300, 32'h12);
+    send_message(1, 8, 1, random_base(300), 300, 0);
+    exp_drop += 2;
+    base = random_base(33);
+    expect_message(8, 3, base, 33, 32'h13, ST_OK);
+    send_message(1, 8, 3, base, 33, 32'h13);
+    wait_done();
+  endtask
+
+  // Completions held back until the tracker is full, so later messages are refused.
+  task automatic test_nack();
+    int accepted;
+    hold_cpl = 1'b1;
+    allow_nack = 1'b1;
+    resp_ready_pct = 100;
+    for (int seq = 0; seq < CFG.tracker_entries + 20; seq++) nack_base[seq] = random_base(300);
+    // the first tracker_entries messages always find an entry
+    for (int seq = 0; seq < CFG.tracker_entries; seq++) begin
+      exp_cpl[seq%4].push_back('{seq % 4, seq / 4, 300, 32'(seq), ST_OK});
+      exp_resp.push_back('{PT_ACK, seq % 4, seq / 4, ST_OK});
+    end
+    for (int seq = 0; seq < CFG.tracker_entries + 20; seq++) begin
+      int conn;
+      conn = seq % 4;
+      send_message(conn % 2, conn, seq / 4, nack_base[seq], 300, 32'(seq));
+      if (seq < CFG.tracker_entries) placed.push_back('{conn, seq / 4, nack_base[seq], 300, -1});
+    end
+    while (port_queue[0].size() != 0 || port_queue[1].size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (seen_nack == 0) fail("no NACK with the tracker full");
+    exp_nack = seen_nack;
+    // Refused messages get no receive completion and no ACK, every other one both.
+    accepted = CFG.tracker_entries;
+    for (int seq = CFG.tracker_entries; seq < CFG.tracker_entries + 20; seq++) begin
+      int conn;
+      conn = seq % 4;
+      if (!nack_seen_seq.exists(conn * 65536 + seq / 4)) begin
+        placed.push_back('{conn, seq / 4, nack_base[seq], 300, -1});
+        exp_cpl[conn].push_back('{conn, seq / 4, 300, 32'(seq), ST_OK});
+        exp_resp.push_back('{PT_ACK, conn, seq / 4, ST_OK});
+        accepted++;
+      end
+    end
+    if (accepted + seen_nack != CFG.tracker_entries + 20) fail("NACK for an accepted message");
+    hold_cpl = 1'b0;
+    wait_done();
+  endtask
+
+  // A message missing its second packet times out; its late packet is dropped.
+  task automatic test_timeout();
+    longint unsigned base;
+    ni_cfg.msg_timeout = 24'd300;
+    base = random_base(400);
+    send_message(0, 10, 0, base, 400, 32'hAA, -1, 0, 0, 0, 1);
+    placed.push_back('{10, 0, base, 256, -1});
+    exp_cpl[10].push_back('{10, 0, 400, 32'hAA, ST_TIMEOUT});
+    exp_timeout++;
+    wait_done(2000);
+    // late second packet of the timed-out message
+    begin
+      ck_hdr_t hdr;
+      hdr = '0;
+      hdr.route.src = conn_src(10);
+      hdr.route.len = 5;
+      hdr.route.ptype = PT_EAGER_NEXT;
+      hdr.conn = 10;
+      hdr.gen = GEN_W'(13);
+      hdr.seq = 0;
+      hdr.msg.data.offset = 256;
+      port_queue[0].push_back(header_flit(hdr, 1'b0));
+      for (int beat = 0; beat < 5; beat++) begin
+        ck_flit_t flit;
+        flit = '0;
+        flit.tail = beat == 4;
+        port_queue[0].push_back(flit);
+      end
+      packets_sent[0][0]++;
+      sent_packets++;
+      exp_drop++;
+    end
+    base = random_base(100);
+    expect_message(10, 1, base, 100, 32'hAB, ST_OK);
+    send_message(0, 10, 1, base, 100, 32'hAB);
+    wait_done();
+  endtask
+
+  // A connection reset discards the open message, and the connection restarts at seq 0.
+  task automatic test_reset();
+    longint unsigned base;
+    base = random_base(600);
+    send_message(1, 11, 0, base, 600, 32'h1, -1, 0, 0, 0, 1);
+    placed.push_back('{11, 0, base, 256, -1});
+    repeat (300) @(posedge clk);
+    @(posedge clk);
+    rconn_reset     <= 1'b1;
+    rconn_reset_idx <= 11;
+    @(posedge clk);
+    rconn_reset <= 1'b0;
+    repeat (5) @(posedge clk);
+    base = random_base(200);
+    expect_message(11, 0, base, 200, 32'h2, ST_OK);
+    send_message(1, 11, 0, base, 200, 32'h2);
+    wait_done();
+  endtask
+
+  // Responses on both outputs in the same cycles.
+  task automatic test_responses();
+    valid_pct = 100;
+    for (int index = 0; index < 40; index++) begin
+      send_response(0, PT_ACK, index % 64, index, ck_status_e'(index % 4));
+      send_response(1, PT_NACK, index % 64, index, ST_NACK);
+    end
+    wait_done();
+  endtask
+
+  // Both outputs loaded with maximum packets and every channel ready: W beats per cycle.
+  longint unsigned w_beats_seen = 0;
+  longint unsigned first_w = 0;
+  longint unsigned last_w = 0;
+
+  always @(posedge clk) begin
+    if (axi_req.w_valid && axi_rsp.w_ready) begin
+      if (w_beats_seen == 0) first_w = cycle;
+      last_w = cycle;
+      w_beats_seen++;
+    end
+  end
+
+  task automatic test_throughput();
+    real busy;
+    valid_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    cpl_ready_pct = 100;
+    resp_ready_pct = 100;
+    b_latency = 20;
+    for (int index = 0; index < 40; index++) begin
+      for (int conn = 0; conn < 2; conn++) begin
+        longint unsigned base;
+        base = random_base(2048);
+        expect_message(conn, index, base, 2048, 32'(index), ST_OK);
+        send_message(conn, conn, index, base, 2048, 32'(index));
+      end
+    end
+    wait_done();
+    busy = real'(w_beats_seen) / real'(last_w - first_w + 1);
+    $display("write channel busy %0.3f (%0d beats in %0d cycles)", busy, w_beats_seen,
+             last_w - first_w + 1);
+    if (busy < 0.95) fail("write channel below 95 % with both outputs loaded");
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    route_cfg = '0;
+    ni_cfg = '0;
+    ni_cfg.eager_max = 21'd4096;
+    for (int conn = 0; conn < NCONN; conn++) begin
+      rconn[conn] = conn_entry(conn);
+      next_seq[conn] = 0;
+    end
+    rconn_reset = 1'b0;
+    rconn_reset_idx = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    case (test_name)
+      "random": test_random(300);
+      "errors": test_errors();
+      "nack": test_nack();
+      "timeout": test_timeout();
+      "reset": test_reset();
+      "responses": test_responses();
+      "throughput": test_throughput();
+      default: fail({"unknown test ", test_name});
+    endcase
+    // received responses on output 1 are not queued, so only output 0 is checked in order
+    check_memory();
+    check_counts();
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    $display("%%Error: watchdog after %0d cycles", WATCHDOG);
+    $finish;
+  end
+
+endmodule

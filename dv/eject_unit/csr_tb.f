@@ -1,0 +1,2 @@
+-f rtl/ck_icn.f
+dv/eject_unit/ck_csr_tb.sv

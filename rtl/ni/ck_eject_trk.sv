@@ -1,0 +1,156 @@
+// Receive tracker entry state: free map, list links, accounting and error flags.
+module ck_eject_trk
+  import ck_pkg::*;
+#(
+    parameter  ck_cfg_t     CFG     = CK_CFG_DEFAULT,
+    localparam int unsigned ENTRIES = CFG.tracker_entries,
+    localparam int unsigned IDX_W   = TRACKER_W,
+    localparam int unsigned CNT_W   = IDX_W + 1
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    // ALLOCATION
+    output logic             free_avail,
+    output logic [IDX_W-1:0] free_idx,
+    input  logic             alloc_valid,
+    input  logic             alloc_gap,
+    output logic [CNT_W-1:0] free_count,
+    // LIST LINKS
+    input  logic             link_valid,
+    input  logic [IDX_W-1:0] link_from,
+    input  logic [IDX_W-1:0] link_to,
+    // PACKET ACCOUNTING
+    input  logic             acc_valid,
+    input  logic [IDX_W-1:0] acc_entry,
+    input  logic             acc_last,
+    input  logic [      1:0] acc_bursts,
+    input  logic             poison_valid,
+    input  logic [IDX_W-1:0] poison_entry,
+    input  logic             b_valid,
+    input  logic [IDX_W-1:0] b_entry,
+    input  logic             b_error,
+    // RELEASE
+    input  logic             gap_clear,
+    input  logic [IDX_W-1:0] gap_clear_entry,
+    input  logic             free_valid,
+    input  logic [IDX_W-1:0] free_entry,
+    // LOOKUP
+    input  logic [IDX_W-1:0] look_entry,
+    output logic             look_done,
+    output logic             look_gap,
+    output logic             look_idle,
+    output logic             look_read_err,
+    output logic             look_write_err,
+    output logic [IDX_W-1:0] look_next,
+    input  logic [IDX_W-1:0] scan_entry,
+    output logic             scan_done
+);
+
+  localparam int unsigned OUT_W = 5;  // write bursts not yet answered
+
+  logic [ENTRIES-1:0]            free_q;
+  logic [ENTRIES-1:0][IDX_W-1:0] next_q;
+  logic [ENTRIES-1:0][OUT_W-1:0] outstanding_q;
+  logic [ENTRIES-1:0]            all_acc_q;
+  logic [ENTRIES-1:0]            gap_q;
+  logic [ENTRIES-1:0]            read_err_q;
+  logic [ENTRIES-1:0]            write_err_q;
+  logic [ENTRIES-1:0]            done;
+
+  // FREE MAP
+  always_comb begin
+    free_idx = '0;
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+      if (free_q[entry]) free_idx = IDX_W'(entry);
+    end
+  end
+
+  assign free_avail = free_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q     <= '1;
+      free_count <= CNT_W'(ENTRIES);
+    end else begin
+      if (alloc_valid) free_q[free_idx] <= 1'b0;
+      if (free_valid) free_q[free_entry] <= 1'b1;
+      free_count <= free_count + CNT_W'(free_valid) - CNT_W'(alloc_valid);
+    end
+  end
+
+  // ENTRY STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_q        <= '0;
+      outstanding_q <= '0;
+      all_acc_q     <= '0;
+      gap_q         <= '0;
+      read_err_q    <= '0;
+      write_err_q   <= '0;
+    end else begin
+      if (link_valid) next_q[link_from] <= link_to;
+
+      if (alloc_valid) begin
+        all_acc_q[free_idx]   <= 1'b0;
+        gap_q[free_idx]       <= alloc_gap;
+        read_err_q[free_idx]  <= 1'b0;
+        write_err_q[free_idx] <= 1'b0;
+      end
+
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        logic [OUT_W-1:0] count;
+        count = outstanding_q[entry];
+        if (acc_valid && acc_entry == IDX_W'(entry)) count = count + OUT_W'(acc_bursts);
+        if (b_valid && b_entry == IDX_W'(entry)) count = count - 1'b1;
+        outstanding_q[entry] <= count;
+      end
+
+      if (acc_valid && acc_last) all_acc_q[acc_entry] <= 1'b1;
+      if (poison_valid) read_err_q[poison_entry] <= 1'b1;
+      if (b_valid && b_error) write_err_q[b_entry] <= 1'b1;
+      if (gap_clear) gap_q[gap_clear_entry] <= 1'b0;
+    end
+  end
+
+  // LOOKUP
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_done
+    assign done[entry] = all_acc_q[entry] && outstanding_q[entry] == '0;
+  end
+
+  assign look_done      = done[look_entry];
+  assign look_gap       = gap_q[look_entry];
+  assign look_idle      = outstanding_q[look_entry] == '0;
+  assign look_read_err  = read_err_q[look_entry];
+  assign look_write_err = write_err_q[look_entry];
+  assign look_next      = next_q[look_entry];
+  assign scan_done      = done[scan_entry];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_avail);
+  a_free_used :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !free_q[free_entry]);
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == $countones(
+      free_q
+  ) && free_count <= CNT_W'(ENTRIES));
+  a_no_double_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && free_valid |-> free_idx != free_entry);
+  a_acc_used :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !free_q[acc_entry]);
+  a_b_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_valid |-> !free_q[b_entry] && outstanding_q[b_entry] != '0);
+  a_poison_used :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_valid |-> !free_q[poison_entry]);
+  a_free_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_valid |-> outstanding_q[free_entry] == '0);
+  a_outstanding_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acc_valid |-> outstanding_q[acc_entry] < OUT_W'(2 ** OUT_W - 3));
+`endif
+
+endmodule
