@@ -456,6 +456,7 @@ package ck_pkg;
     logic     old;       // head has waited past the age limit
     ck_port_e out_port;
     ck_vc_t   out_vc;
+    logic [LEN_W-1:0] len;  // payload flits
   } ck_vc_req_t;
 
   // NETWORK INTERFACE
