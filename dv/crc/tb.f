@@ -1,0 +1,2 @@
+rtl/pkg/ck_pkg.sv
+dv/crc/ck_crc_distance_tb.sv

@@ -1,0 +1,36 @@
+BUILD := ../../build/model
+RUMUR := rumur --threads 2 --deadlock-detection stuck
+
+.PHONY: all faults sync reset
+
+all: faults sync reset
+
+# One lost or corrupted word, one loss of sync, one reset: each alone, in five minutes.
+faults: $(BUILD)/link_faults
+	$(BUILD)/link_faults
+
+sync: $(BUILD)/link_sync
+	$(BUILD)/link_sync
+
+reset: $(BUILD)/link_reset
+	$(BUILD)/link_reset
+
+$(BUILD)/link_faults.m: link.m
+	mkdir -p $(BUILD)
+	sed -e 's/^  MAX_SYNC:   [0-9]*;/  MAX_SYNC:   0;/' link.m > $@
+
+$(BUILD)/link_sync.m: link.m
+	mkdir -p $(BUILD)
+	sed -e 's/^  MAX_FAULTS: [0-9]*;/  MAX_FAULTS: 0;/' link.m > $@
+
+$(BUILD)/link_reset.m: link.m
+	mkdir -p $(BUILD)
+	sed -e 's/^  MAX_FAULTS: [0-9]*;/  MAX_FAULTS: 0;/' \
+	    -e 's/^  MAX_SYNC:   [0-9]*;/  MAX_SYNC:   0;/' \
+	    -e 's/^  MAX_RESETS: [0-9]*;/  MAX_RESETS: 1;/' link.m > $@
+
+$(BUILD)/%.c: $(BUILD)/%.m
+	$(RUMUR) --output $@ $<
+
+$(BUILD)/%: $(BUILD)/%.c
+	cc -O2 -mcx16 -o $@ $< -lpthread

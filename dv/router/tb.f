@@ -1,0 +1,7 @@
+-f rtl/ck_icn.f
++incdir+dv/common
++incdir+dv/router
+dv/router/ck_router_tb_pkg.sv
+dv/router/ck_router_src.sv
+dv/router/ck_router_sink.sv
+dv/router/ck_router_tb.sv

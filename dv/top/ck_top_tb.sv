@@ -1,0 +1,807 @@
+// Two cusk-ICN nodes on one X ring of size 2, joined by two PHY models.
+module ck_top_tb;
+  import ck_pkg::*;
+  import ck_ref_pkg::*;
+
+  localparam int unsigned NUM_NODES = 2;
+  localparam int unsigned SPARE_CONN = 62;  // never enabled
+  localparam int unsigned LATENCY_LIMIT = 14;
+  localparam int unsigned RELEASE_LIMIT = 6;  // edges from reset release to a held access
+
+  // REGISTERS
+  localparam logic [15:0] REG_ID = 16'h000;
+  localparam logic [15:0] REG_NODE = 16'h004;
+  localparam logic [15:0] REG_RING = 16'h008;
+  localparam logic [15:0] REG_DATELINE = 16'h00C;
+  localparam logic [15:0] REG_MODE = 16'h010;
+  localparam logic [15:0] REG_MSG_TIMEOUT = 16'h018;
+  localparam logic [15:0] REG_LINK_ENABLE = 16'h01C;
+  localparam logic [15:0] REG_LINK_STATUS = 16'h020;
+  localparam logic [15:0] REG_SCONN_RESET = 16'h030;
+  localparam logic [15:0] REG_RCONN_RESET = 16'h034;
+  localparam logic [15:0] REG_SCONN_DST = 16'h100;
+  localparam logic [15:0] REG_SCONN_CFG = 16'h104;
+  localparam logic [15:0] REG_RCONN_SRC = 16'h300;
+  localparam logic [15:0] REG_RCONN_CFG = 16'h304;
+  localparam logic [15:0] REG_NI_CNT = 16'hB00;
+  localparam logic [31:0] ID_VALUE = 32'h434B_0100;
+  localparam int unsigned NI_CMD_ERROR = 0;
+  localparam int unsigned NI_READ_ERROR = 2;
+  localparam int unsigned NI_NACK_SENT = 6;
+  localparam int unsigned LINK_UP = 2;
+
+  // SETTINGS
+  string test;
+  int unsigned seed;
+  longint unsigned max_cycles;
+  int unsigned num_conns;
+  int unsigned window;
+  int unsigned num_messages;
+  int unsigned message_bytes;
+  int unsigned max_bytes;
+  bit loopback;
+  bit backpressure;
+  int unsigned msg_timeout;
+  int unsigned self_conn;  // loopback connection of every node
+  int unsigned message_bytes_list[3] = '{32, 256, 1};
+
+  // STATE
+  logic clk;
+  logic tb_rst_n;
+  logic [NUM_NODES-1:0] node_rst_n;
+  longint unsigned cycle;
+  ck_ref_model model;
+  ck_ref_link_mon monitors[NUM_NODES][2];
+  ck_phy_tx_t [NUM_NODES-1:0][NUM_LINKS-1:0] phy_tx;
+  ck_phy_rx_t [NUM_NODES-1:0][NUM_LINKS-1:0] phy_rx;
+  ck_phy_rx_t rx_0_xp;
+  ck_phy_rx_t rx_0_xm;
+  ck_phy_rx_t rx_1_xp;
+  ck_phy_rx_t rx_1_xm;
+  logic [NUM_NODES-1:0] irq;
+  int unsigned errors;
+  logic [GEN_W-1:0] generation;
+  longint unsigned next_source[NUM_NODES];
+  longint unsigned next_dest[NUM_NODES];
+  int unsigned next_tag[NUM_NODES];
+  int unsigned next_imm;
+  bit sending_to[NUM_NODES][NUM_NODES];
+  bit pushing[NUM_NODES];
+  logic [NUM_NODES-1:0] node_rst_n_d;
+  longint unsigned release_cycle[NUM_NODES];
+  ck_ref_msg first_command[NUM_NODES];
+
+  // CLOCK AND WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == max_cycles) begin
+      $display("%%Error: watchdog: test %s still running after %0d cycles", test, max_cycles);
+      report_counts();
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // First edge that samples each node's reset released
+  always @(posedge clk) begin
+    node_rst_n_d <= node_rst_n;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (node_rst_n[n] && !node_rst_n_d[n]) release_cycle[n] <= cycle;
+    end
+  end
+
+  // NODES AND CABLES
+  // Node 0 X+ is cabled to node 1 X-, and node 0 X- to node 1 X+. The other links have no lock.
+  ck_top_node #(
+      .NODE(0)
+  ) u_node0 (
+      .clk   (clk),
+      .rst_n (node_rst_n[0]),
+      .phy_tx(phy_tx[0]),
+      .phy_rx(phy_rx[0]),
+      .irq   (irq[0])
+  );
+
+  ck_top_node #(
+      .NODE(1)
+  ) u_node1 (
+      .clk   (clk),
+      .rst_n (node_rst_n[1]),
+      .phy_tx(phy_tx[1]),
+      .phy_rx(phy_rx[1]),
+      .irq   (irq[1])
+  );
+
+  ck_phy_bfm u_phy_plus (
+      .clk  (clk),
+      .rst_n(tb_rst_n),
+      .a_tx (phy_tx[0][PORT_XP]),
+      .a_rx (rx_0_xp),
+      .b_tx (phy_tx[1][PORT_XM]),
+      .b_rx (rx_1_xm)
+  );
+
+  ck_phy_bfm u_phy_minus (
+      .clk  (clk),
+      .rst_n(tb_rst_n),
+      .a_tx (phy_tx[0][PORT_XM]),
+      .a_rx (rx_0_xm),
+      .b_tx (phy_tx[1][PORT_XP]),
+      .b_rx (rx_1_xp)
+  );
+
+  always_comb begin
+    phy_rx = '0;
+    phy_rx[0][PORT_XP] = rx_0_xp;
+    phy_rx[0][PORT_XM] = rx_0_xm;
+    phy_rx[1][PORT_XP] = rx_1_xp;
+    phy_rx[1][PORT_XM] = rx_1_xm;
+  end
+
+  // LINK MONITORS
+  always @(posedge clk) begin
+    if (model != null) begin
+      for (int n = 0; n < NUM_NODES; n++) begin
+        for (int l = 0; l < NUM_LINKS; l++) begin
+          if (phy_tx[n][l].valid !== 1'b1 || !node_rst_n[n]) continue;
+          if (l >= 2) fail($sformatf("node %0d sends on unconnected link %0d", n, l));
+          else monitors[n][l].observe(phy_tx[n][l].word, cycle);
+        end
+      end
+    end
+  end
+
+  function automatic void fail(input string what);
+    errors++;
+    $display("%%Error: tb cycle %0d: %s", cycle, what);
+  endfunction
+
+  // PER-NODE ACCESS
+  task automatic apb_write(input int n, input logic [15:0] addr, input logic [31:0] data,
+                           input bit expect_error = 0);
+    if (n == 0) u_node0.u_apb.write(addr, data, expect_error);
+    else u_node1.u_apb.write(addr, data, expect_error);
+  endtask
+
+  task automatic apb_read(input int n, input logic [15:0] addr, output logic [31:0] data);
+    if (n == 0) u_node0.u_apb.read(addr, data);
+    else u_node1.u_apb.read(addr, data);
+  endtask
+
+  function automatic void push_command(input int n, input logic [1:0] qid,
+                                       input ck_cmd_desc_t desc);
+    if (n == 0) u_node0.u_cmd.push(qid, desc);
+    else u_node1.u_cmd.push(qid, desc);
+  endfunction
+
+  function automatic int unsigned commands_waiting(input int n);
+    return n == 0 ? u_node0.u_cmd.waiting.size() : u_node1.u_cmd.waiting.size();
+  endfunction
+
+  function automatic void add_read_error(input int n, input longint unsigned low,
+                                         input longint unsigned high, input logic [1:0] resp,
+                                         input int uses);
+    if (n == 0) u_node0.u_mem.add_read_error(low, high, resp, uses);
+    else u_node1.u_mem.add_read_error(low, high, resp, uses);
+    model.add_read_error(n, low, high);
+  endfunction
+
+  function automatic void set_host_backpressure(
+      input int n, input int unsigned mem_ready, input int unsigned mem_valid,
+      input int unsigned read_latency, input int unsigned write_latency, input bit reorder,
+      input int unsigned cmd_valid, input int unsigned cpl_ready);
+    if (n == 0) begin
+      u_node0.u_mem.set_backpressure(mem_ready, mem_valid);
+      u_node0.u_mem.set_latency(read_latency, write_latency);
+      u_node0.u_mem.out_of_order  = reorder;
+      u_node0.u_cmd.valid_percent = cmd_valid;
+      u_node0.u_cmd.ready_percent = cpl_ready;
+    end else begin
+      u_node1.u_mem.set_backpressure(mem_ready, mem_valid);
+      u_node1.u_mem.set_latency(read_latency, write_latency);
+      u_node1.u_mem.out_of_order  = reorder;
+      u_node1.u_cmd.valid_percent = cmd_valid;
+      u_node1.u_cmd.ready_percent = cpl_ready;
+    end
+  endfunction
+
+  // CONFIGURATION
+  function automatic ck_route_cfg_t route_cfg(input int n);
+    ck_route_cfg_t rc;
+    rc = '0;
+    rc.here.x = ck_coord_t'(n);
+    rc.ring[0] = RING_W'(2);
+    rc.ring[1] = RING_W'(1);
+    rc.ring[2] = RING_W'(1);
+    rc.dateline = '0;  // every dimension-order hop of a ring of two crosses at D = 0
+    return rc;
+  endfunction
+
+  function automatic int peer_of(input int n, input int conn);
+    return conn == self_conn ? n : 1 - n;
+  endfunction
+
+  function automatic bit conn_used(input int conn);
+    return conn < int'(num_conns) || (conn == self_conn && loopback);
+  endfunction
+
+  task automatic program_conn(input int n, input int conn, input logic [GEN_W-1:0] gen);
+    int peer;
+    peer = peer_of(n, conn);
+    apb_write(n, REG_SCONN_DST + 16'(8 * conn), 32'h8000_0000 | 32'(peer));
+    apb_write(n, REG_SCONN_CFG + 16'(8 * conn), {12'd0, gen, 3'd0, 5'(window), 2'd0, 6'(conn)});
+    apb_write(n, REG_RCONN_SRC + 16'(8 * conn), 32'h8000_0000 | 32'(peer));
+    apb_write(n, REG_RCONN_CFG + 16'(8 * conn), {18'd0, 6'(conn), 4'd0, gen});
+    model.set_sconn(n, conn, peer, conn, gen);
+    model.set_rconn(n, conn, peer, conn, gen);
+    begin
+      if (n == 0) begin
+        u_node0.u_apb.read_check(REG_SCONN_DST + 16'(8 * conn), 32'h8000_0000 | 32'(peer));
+        u_node0.u_apb.read_check(REG_SCONN_CFG + 16'(8 * conn), {
+                                 12'd0, gen, 3'd0, 5'(window), 2'd0, 6'(conn)});
+      end else begin
+        u_node1.u_apb.read_check(REG_SCONN_DST + 16'(8 * conn), 32'h8000_0000 | 32'(peer));
+        u_node1.u_apb.read_check(REG_SCONN_CFG + 16'(8 * conn), {
+                                 12'd0, gen, 3'd0, 5'(window), 2'd0, 6'(conn)});
+      end
+    end
+  endtask
+
+  task automatic program_node(input int n, input logic [GEN_W-1:0] gen);
+    logic [31:0] id;
+    apb_read(n, REG_ID, id);
+    if (id !== ID_VALUE) fail($sformatf("node %0d ID reads %h", n, id));
+    apb_write(n, REG_NODE, 32'(n));
+    apb_write(n, REG_RING, 32'h0001_0102);
+    apb_write(n, REG_DATELINE, 32'h0);
+    apb_write(n, REG_MODE, 32'h0);
+    apb_write(n, REG_MSG_TIMEOUT, 32'(msg_timeout));
+    model.set_node(n, route_cfg(n));
+    for (int conn = 0; conn < REF_CONNS; conn++) begin
+      if (conn_used(conn)) program_conn(n, conn, gen);
+    end
+    apb_write(n, REG_LINK_ENABLE, 32'h3);
+  endtask
+
+  task automatic wait_links_up(input int n);
+    logic [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      repeat (20) @(posedge clk);
+      apb_read(n, REG_LINK_STATUS, status);
+      if (cycle - start > 40000) begin
+        fail($sformatf("node %0d links not up, LINK_STATUS %h", n, status));
+        finish_test();
+      end
+    end while (status[1:0] != 2'(LINK_UP) || status[4:3] != 2'(LINK_UP));
+  endtask
+
+  // Software reset of one connection at node n, with a new generation.
+  task automatic reset_conn(input int n, input int conn, input logic [GEN_W-1:0] gen);
+    int peer;
+    peer = peer_of(n, conn);
+    apb_write(n, REG_SCONN_DST + 16'(8 * conn), 32'(peer));
+    apb_write(n, REG_RCONN_SRC + 16'(8 * conn), 32'(peer));
+    apb_write(n, REG_SCONN_CFG + 16'(8 * conn), {12'd0, gen, 3'd0, 5'(window), 2'd0, 6'(conn)});
+    apb_write(n, REG_RCONN_CFG + 16'(8 * conn), {18'd0, 6'(conn), 4'd0, gen});
+    apb_write(n, REG_SCONN_RESET, 32'(conn));
+    apb_write(n, REG_RCONN_RESET, 32'(conn));
+    model.reset_sconn(n, conn);
+    model.set_sconn(n, conn, peer, conn, gen);
+    model.set_rconn(n, conn, peer, conn, gen);
+    apb_write(n, REG_SCONN_DST + 16'(8 * conn), 32'h8000_0000 | 32'(peer));
+    apb_write(n, REG_RCONN_SRC + 16'(8 * conn), 32'h8000_0000 | 32'(peer));
+  endtask
+
+  // Resets change by nonblocking assignment, so every model samples the old value at that edge.
+  task automatic reset_all(input int cycles);
+    tb_rst_n   <= 1'b0;
+    node_rst_n <= '0;
+    repeat (cycles) @(posedge clk);
+    tb_rst_n   <= 1'b1;
+    node_rst_n <= '1;
+  endtask
+
+  task automatic bring_up();
+    reset_all(20);
+    fork
+      program_node(0, generation);
+      program_node(1, generation);
+    join
+    fork
+      wait_links_up(0);
+      wait_links_up(1);
+    join
+  endtask
+
+  // MESSAGES
+  // Buffers are never reused, so every written byte names its message.
+  function automatic longint unsigned allocate(ref longint unsigned next, input int unsigned bytes,
+                                               input bit skew);
+    longint unsigned base;
+    base = next;
+    if (skew) base += 32 * $urandom_range(127, 0);
+    next = base + ((bytes + 31) / 32) * 32 + 32;
+    return base;
+  endfunction
+
+  function automatic ck_ref_msg send(input int n, input int conn, input int unsigned bytes,
+                                     input longint unsigned local_addr = 0,
+                                     input longint unsigned remote_addr = 0);
+    ck_cmd_desc_t desc;
+    ck_ref_msg    m;
+    int           peer;
+    peer = peer_of(n, conn);
+    desc = '0;
+    desc.opcode = OP_PUT;
+    desc.conn = CONN_W'(conn);
+    desc.length = MSG_LEN_W'(bytes);
+    desc.local_addr = ADDR_W'(local_addr != 0 ? local_addr : allocate(next_source[n], bytes, 1));
+    desc.remote_addr =
+        ADDR_W'(remote_addr != 0 ? remote_addr : allocate(next_dest[peer], bytes, 1));
+    desc.tag = TAG_W'(next_tag[n]++);
+    desc.imm = {8'(n + 1), 24'(next_imm++)};
+    m = model.add_message(n, 2'(conn % 4), desc);
+    push_command(n, 2'(conn % 4), desc);
+    return m;
+  endfunction
+
+  // A command the model expects to be refused. Its buffers are not reserved.
+  function automatic ck_ref_msg send_raw(input int n, input ck_cmd_desc_t desc);
+    ck_ref_msg m;
+    desc.tag = TAG_W'(next_tag[n]++);
+    desc.imm = {8'(n + 1), 24'(next_imm++)};
+    m = model.add_message(n, 2'(desc.conn % 4), desc);
+    push_command(n, 2'(desc.conn % 4), desc);
+    return m;
+  endfunction
+
+  function automatic int unsigned outstanding(input int n, input int conn);
+    int unsigned count;
+    count = 0;
+    foreach (model.messages[k]) begin
+      ck_ref_msg m;
+      m = model.messages[k];
+      if (m.src == n && m.sconn == conn && !m.bad && !m.send_done && !m.free) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned random_length();
+    int unsigned pick;
+    pick = $urandom_range(99, 0);
+    if (pick < 30) return $urandom_range(32, 1);
+    if (pick < 60) return $urandom_range(256, 33);
+    if (pick < 90 || max_bytes <= 2048) return $urandom_range(2048, 257);
+    return $urandom_range(max_bytes, 2049);
+  endfunction
+
+  // Random messages from node n until count is reached or pushing stops. Software keeps each
+  // connection within its window, so every accepted command is issued at once.
+  task automatic traffic(input int n, input int unsigned count, input bit self_only);
+    int unsigned sent;
+    sent = 0;
+    while (sent < count && pushing[n] && total_errors() <= 100) begin
+      int conn;
+      bit blocked;
+      if (self_only || (loopback && $urandom_range(7, 0) == 0)) conn = self_conn;
+      else conn = $urandom_range(num_conns - 1, 0);
+      blocked = !sending_to[n][peer_of(n, conn)] || outstanding(n, conn) >= window;
+      if (blocked || commands_waiting(n) > 8) begin
+        @(posedge clk);
+        continue;
+      end
+      void'(send(n, conn, random_length()));
+      sent++;
+      repeat ($urandom_range(backpressure ? 40 : 10, 0)) @(posedge clk);
+    end
+  endtask
+
+  function automatic int unsigned total_errors();
+    return errors + model.errors + u_node0.errors + u_node1.errors + u_node0.u_mem.errors +
+        u_node1.u_mem.errors + u_node0.u_apb.errors + u_node1.u_apb.errors +
+        u_node0.u_cmd.errors + u_node1.u_cmd.errors;
+  endfunction
+
+  task automatic wait_finished(input longint unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while (model.count_finished() != model.messages.size()) begin
+      repeat (50) @(posedge clk);
+      if (total_errors() > 100) begin
+        fail("stopped early after too many errors");
+        break;
+      end
+      if (cycle - start > limit) begin
+        fail($sformatf(
+             "%0d of %0d messages unfinished after %0d cycles",
+             model.messages.size() - model.count_finished(),
+             model.messages.size(),
+             limit
+             ));
+        break;
+      end
+    end
+    repeat (200) @(posedge clk);
+  endtask
+
+  function automatic void report_counts();
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) begin
+        if (monitors[n][l] == null) continue;
+        $display("node %0d link %0d: %0d headers, %0d sequenced, %0d control, %0d duplicate words",
+                 n, l, monitors[n][l].headers, monitors[n][l].sequenced_words,
+                 monitors[n][l].control_words, monitors[n][l].duplicate_words);
+      end
+    end
+    if (model != null) begin
+      $display("messages %0d, finished %0d, NACKs %0d, sequence gaps %0d, model errors %0d",
+               model.messages.size(), model.count_finished(), model.nack_count,
+               model.seq_gap_count, model.errors);
+    end
+  endfunction
+
+  task automatic finish_test();
+    int unsigned total;
+    model.final_check();
+    u_node0.check_memory();
+    u_node1.check_memory();
+    report_counts();
+    total = total_errors();
+    $display("test %s: %0d errors in %0d cycles", test, total, cycle);
+    if (total == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+    forever @(posedge clk);
+  endtask
+
+  task automatic check_counter(input int n, input int unsigned index, input int unsigned low,
+                               input int unsigned high, input string what);
+    logic [31:0] value;
+    apb_read(n, REG_NI_CNT + 16'(4 * index), value);
+    $display("node %0d %s counter: %0d", n, what, value);
+    if (value < low || value > high) begin
+      fail($sformatf("node %0d %s counter %0d, expected %0d to %0d", n, what, value, low, high));
+    end
+  endtask
+
+  // Accesses offered on node n while it is in reset and held into the first cycles after: a
+  // register read and a command on a connection that is never enabled. Neither may complete
+  // before the release, and both must complete normally after it.
+  task automatic offer_in_reset(input int n);
+    ck_cmd_desc_t desc;
+    desc = '0;
+    desc.opcode = OP_PUT;
+    desc.conn = CONN_W'(SPARE_CONN);
+    desc.length = MSG_LEN_W'(32);
+    desc.local_addr = ADDR_W'(48'h7000_0000);
+    desc.remote_addr = ADDR_W'(48'h7000_0000);
+    first_command[n] = send_raw(n, desc);
+    fork
+      begin
+        logic [31:0] id;
+        apb_read(n, REG_ID, id);
+        if (id !== ID_VALUE) fail($sformatf("node %0d first read after reset gives %h", n, id));
+        if (cycle - release_cycle[n] > RELEASE_LIMIT) begin
+          fail($sformatf(
+               "node %0d register read held %0d cycles after reset release",
+               n,
+               cycle - release_cycle[n]
+               ));
+        end
+      end
+    join_none
+  endtask
+
+  // The internal release comes three edges after rst_n rises, and a held command must be taken
+  // in the cycle after it.
+  function automatic void check_first_command(input int n);
+    ck_ref_msg m;
+    m = first_command[n];
+    if (!m.accepted) fail($sformatf("node %0d command offered in reset never taken", n));
+    else if (m.accept_cycle - release_cycle[n] > RELEASE_LIMIT) begin
+      fail($sformatf(
+           "node %0d command offered in reset taken %0d cycles after the release",
+           n,
+           m.accept_cycle - release_cycle[n]
+           ));
+    end
+  endfunction
+
+  // TESTS
+  task automatic test_single();
+    ck_ref_msg m[NUM_NODES];
+    // Buffers placed so that packets straddle 4 KB pages at both ends.
+    for (int n = 0; n < NUM_NODES; n++) begin
+      m[n] = send(
+          n,
+          0,
+          message_bytes,
+          48'h0001_0000_0F40 + 48'(n) * 48'h10_0000,
+          48'h0008_0000_07E0 + 48'(1 - n) * 48'h10_0000
+      );
+    end
+    wait_finished(100000);
+  endtask
+
+  task automatic test_traffic();
+    fork
+      traffic(0, num_messages, 0);
+      traffic(1, num_messages, 0);
+    join
+    wait_finished(150000);
+  endtask
+
+  task automatic test_latency();
+    ck_ref_msg       m;
+    longint unsigned worst;
+    worst = 0;
+    foreach (message_bytes_list[k]) begin
+      repeat (300) @(posedge clk);
+      m = send(0, 0, message_bytes_list[k]);
+      wait_finished(20000);
+      if (m.first_header_cycle == 0) begin
+        fail("no header seen for the latency message");
+      end else begin
+        $display("command-to-first-flit latency, %0d bytes: %0d cycles", message_bytes_list[k],
+                 m.first_header_cycle - m.accept_cycle);
+        if (m.first_header_cycle - m.accept_cycle > worst)
+          worst = m.first_header_cycle - m.accept_cycle;
+      end
+    end
+    $display("command-to-first-flit latency: %0d cycles (limit %0d)", worst, LATENCY_LIMIT);
+    if (worst > LATENCY_LIMIT) fail($sformatf("latency %0d above %0d", worst, LATENCY_LIMIT));
+  endtask
+
+  task automatic test_bad_command();
+    ck_cmd_desc_t desc;
+    ck_ref_msg    good;
+    model.bad_cmd_bound = 20;
+    repeat (100) @(posedge clk);
+    for (int k = 0; k < 5; k++) begin
+      desc = '0;
+      desc.opcode = OP_PUT;
+      desc.conn = CONN_W'(k == 4 ? SPARE_CONN : 0);
+      desc.length = MSG_LEN_W'(64);
+      desc.local_addr = ADDR_W'(48'h0002_0000_0000);
+      desc.remote_addr = ADDR_W'(48'h0009_0000_0000);
+      case (k)
+        0:       desc.local_addr[3:0] = 4'h8;  // misaligned source
+        1:       desc.remote_addr[4:0] = 5'h10;  // misaligned destination
+        2:       desc.length = MSG_LEN_W'(MAX_MSG_BYTES + 32);  // oversized
+        3:       desc.length = '0;
+        default: ;  // disabled connection
+      endcase
+      void'(send_raw(0, desc));
+      repeat (30) @(posedge clk);
+    end
+    good = send(0, 0, 64);
+    wait_finished(20000);
+    check_counter(0, NI_CMD_ERROR, 5, 5, "cmd_error");
+  endtask
+
+  task automatic test_read_error(input bit whole_packet);
+    ck_ref_msg       bad;
+    longint unsigned source;
+    int unsigned     bytes;
+    bytes  = whole_packet ? 2048 : 1024;
+    source = allocate(next_source[0], bytes, 0);
+    if (whole_packet) begin
+      add_read_error(0, source + 512, source + 768, AXI_RESP_DECERR, -1);
+    end else begin
+      // Beat 3 of packet 1 fails, after its header is on the link because R is slow.
+      add_read_error(0, source + 256 + 96, source + 256 + 128, AXI_RESP_SLVERR, 1);
+      u_node0.u_mem.set_backpressure(100, 25);
+    end
+    bad = send(0, 0, bytes, source);
+    for (int k = 0; k < 3; k++) void'(send(0, 0, $urandom_range(600, 1)));
+    void'(send(1, 0, 300));
+    wait_finished(100000);
+    check_counter(0, NI_READ_ERROR, 1, whole_packet ? 8 : 1, "read_error");
+  endtask
+
+  task automatic test_nack();
+    logic [31:0] nacks;
+    u_node1.u_cmd.hold_ready_low = 1;
+    for (int round = 0; round < int'(window); round++) begin
+      for (int conn = 0; conn < int'(num_conns); conn++) begin
+        ck_ref_msg m;
+        while (commands_waiting(0) > 4) @(posedge clk);
+        m = send(0, conn, 32);
+        m.nack_ok = 1;
+      end
+    end
+    while (model.nack_count == 0 && cycle < 60000 && total_errors() <= 100) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    u_node1.u_cmd.hold_ready_low = 0;
+    wait_finished(200000);
+    apb_read(1, REG_NI_CNT + 16'(4 * NI_NACK_SENT), nacks);
+    $display("messages refused: %0d by the model, %0d by the nack_sent counter", model.nack_count,
+             nacks);
+    if (model.nack_count == 0) fail("no message was refused, the tracker never filled");
+  endtask
+
+  // Node 1 is reset in mid-traffic while node 0 keeps its loopback traffic going. Connections
+  // to node 1 are then reset at node 0 with a new generation, and traffic runs again.
+  task automatic test_node_reset();
+    logic [GEN_W-1:0] next_generation;
+    next_generation = generation + 1'b1;
+    fork
+      traffic(0, 100000, 0);
+      traffic(1, 100000, 0);
+      begin
+        repeat (4000 + $urandom_range(500, 0)) @(posedge clk);
+
+        // Quiesce the command port of node 0 towards node 1, then reset node 1
+        sending_to[0][1] = 0;
+        while (commands_waiting(0) != 0) @(posedge clk);
+        repeat (5) @(posedge clk);
+        model.reset_window = 1;
+        node_rst_n[1] <= 1'b0;
+        pushing[1] = 0;
+        model.node_reset(1);
+        u_node1.u_cmd.flush();
+        repeat (3) @(posedge clk);
+        offer_in_reset(1);
+        repeat (30) @(posedge clk);
+        node_rst_n[1] <= 1'b1;
+        repeat (200) @(posedge clk);
+        check_first_command(1);
+
+        // Bring node 1 back and reset the connections that pointed at it
+        program_node(1, next_generation);
+        for (int conn = 0; conn < int'(num_conns); conn++) reset_conn(0, conn, next_generation);
+        fork
+          wait_links_up(0);
+          wait_links_up(1);
+        join
+        repeat (1500) @(posedge clk);
+        model.reset_window = 0;
+
+        // New traffic both ways
+        sending_to[0][1] = 1;
+        pushing[1] = 1;
+        fork
+          traffic(1, num_messages, 0);
+        join_none
+        repeat (8000) @(posedge clk);
+        pushing[0] = 0;
+        pushing[1] = 0;
+      end
+    join
+    wait_finished(150000);
+  endtask
+
+  // Accesses in the first cycles after the reset of both nodes, then after node 1 alone.
+  task automatic test_first_cycle();
+    tb_rst_n   <= 1'b0;
+    node_rst_n <= '0;
+    repeat (5) @(posedge clk);
+    offer_in_reset(0);
+    offer_in_reset(1);
+    repeat (15) @(posedge clk);
+    tb_rst_n   <= 1'b1;
+    node_rst_n <= '1;
+    repeat (100) @(posedge clk);
+    fork
+      program_node(0, generation);
+      program_node(1, generation);
+    join
+    fork
+      wait_links_up(0);
+      wait_links_up(1);
+    join
+    for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 100));
+    wait_finished(20000);
+    check_first_command(0);
+    check_first_command(1);
+
+    model.reset_window = 1;
+    node_rst_n[1] <= 1'b0;
+    model.node_reset(1);
+    repeat (3) @(posedge clk);
+    offer_in_reset(1);
+    repeat (20) @(posedge clk);
+    node_rst_n[1] <= 1'b1;
+    repeat (100) @(posedge clk);
+    program_node(1, generation + 1'b1);
+    reset_conn(0, 0, generation + 1'b1);
+    fork
+      wait_links_up(0);
+      wait_links_up(1);
+    join
+    repeat (500) @(posedge clk);
+    model.reset_window = 0;
+    for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 100));
+    wait_finished(20000);
+    check_first_command(1);
+  endtask
+
+  // MAIN
+  initial begin
+    // Drive the resets high first, so that their fall is an edge for the asynchronous reset.
+    tb_rst_n   = 1'b1;
+    node_rst_n = '1;
+    #1;
+    tb_rst_n   = 1'b0;
+    node_rst_n = '0;
+    cycle      = 0;
+    errors     = 0;
+    next_imm   = 1;
+    generation = 4'd1;
+    if (!$value$plusargs("test=%s", test)) test = "single";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("conns=%d", num_conns)) num_conns = 1;
+    if (!$value$plusargs("window=%d", window)) window = 8;
+    if (!$value$plusargs("messages=%d", num_messages)) num_messages = 40;
+    if (!$value$plusargs("bytes=%d", message_bytes)) message_bytes = 32;
+    if (!$value$plusargs("max_bytes=%d", max_bytes)) max_bytes = 8192;
+    if (!$value$plusargs("timeout=%d", msg_timeout)) msg_timeout = 0;
+    if (!$value$plusargs("self_conn=%d", self_conn)) self_conn = 63;
+    loopback = $test$plusargs("loopback");
+    backpressure = $test$plusargs("backpressure");
+    void'($urandom(seed));
+    $display("test %s seed %0d", test, seed);
+
+    model = new(NUM_NODES);
+    u_node0.model = model;
+    u_node1.model = model;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) monitors[n][l] = new(n, l, model);
+      next_source[n] = 48'h0001_0000_0000 + 48'(n) * 48'h0000_1000_0000;
+      next_dest[n] = 48'h0008_0000_0000 + 48'(n) * 48'h0000_1000_0000;
+      next_tag[n] = 1;
+      pushing[n] = 1;
+      for (int p = 0; p < NUM_NODES; p++) sending_to[n][p] = 1;
+    end
+
+    if (test == "first_cycle") begin
+      test_first_cycle();
+      finish_test();
+    end
+
+    // Each node alone, through its own router and host ports only
+    if (test == "loopback") begin
+      reset_all(20);
+      fork
+        program_node(0, generation);
+        program_node(1, generation);
+      join
+      fork
+        traffic(0, num_messages, 1);
+        traffic(1, num_messages, 1);
+      join
+      wait_finished(200000);
+      finish_test();
+    end
+
+    if (backpressure) begin
+      for (int n = 0; n < NUM_NODES; n++) begin
+        set_host_backpressure(n, $urandom_range(90, 50), $urandom_range(90, 40), $urandom_range(
+                              30, 1), $urandom_range(30, 1), 1, $urandom_range(90, 40),
+                              $urandom_range(90, 30));
+      end
+    end
+    bring_up();
+    case (test)
+      "single": test_single();
+      "traffic": test_traffic();
+      "latency": test_latency();
+      "bad_cmd": test_bad_command();
+      "slverr": test_read_error(0);
+      "decerr": test_read_error(1);
+      "nack": test_nack();
+      "node_reset": test_node_reset();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    finish_test();
+  end
+
+endmodule
