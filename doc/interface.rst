@@ -19,8 +19,10 @@ synchronized inside the block and takes effect three rising edges after ``rst_n`
 
 While ``rst_n`` is low and until the internal release, no port accepts a transfer:
 ``cmd_rsp.ready``, ``apb_rsp.pready``, ``axi_req.aw_valid``, ``axi_req.w_valid``,
-``axi_req.ar_valid``, ``cpl_req.valid`` and every ``phy_tx.valid`` are low. A transfer offered
-in the first cycle after the internal release is handled normally.
+``axi_req.ar_valid``, ``cpl_req.valid`` and every ``phy_tx.valid`` are low. The command port and APB stay
+held off in the first cycle after the internal release, so a command or access offered from
+reset onwards completes within six rising edges of ``rst_n`` rising. The AXI slave must be reset
+with the block, because responses to requests issued before the reset are not expected.
 
 A reset loses every packet inside the node and the packets on its links. Registers return to
 their reset values, so links are disabled and connections are cleared. The neighbours see the
@@ -478,45 +480,100 @@ follow.
 
 Credits. The cumulative counters make a lost or discarded carrier harmless. The receiver of a
 counter applies the difference from the last value it accepted. At most ten packets of one VC
-are outstanding, so the difference never wraps. A credit or ACK change is sent within 4 cycles,
-in a header if one is leaving and otherwise in a CARRIER.
+are outstanding, so the difference never wraps. A change of the ACK or of a credit counter rides
+in the next header that leaves. If none has left two cycles after the change, a CARRIER is sent.
+With the link up, the ACK of a word that arrives on ``phy_rx`` in cycle ``r`` leaves on
+``phy_tx`` by cycle ``r + 7``, and a packet freed in cycle ``f`` is credited on ``phy_tx`` by
+cycle ``f + 5``. A link that is up and has sent nothing for 256 cycles sends one CARRIER, so a
+carrier lost on the wire delays credits but never strands them.
+
+Latency. A flit the router offers in cycle ``t`` is on ``phy_tx`` in cycle ``t + 2`` when the
+link is up and nothing else is due. A word on ``phy_rx`` in cycle ``r`` reaches the router's
+input in cycle ``r + 3``.
 
 Bring-up
 ~~~~~~~~
 
-A link whose enable bit is clear sends nothing and ignores what it receives. After the enable
-bit is set, the link sends TRAIN words until it has received a run of good TRAIN words and knows
-that the partner has too, and then starts sending traffic. Until then ``tx_ready`` towards the
-router is low. A TRAIN word carries ``fresh``, set while the sender has not completed a bring-up
-since its own reset, and, sampled in the same cycle, the occupancy of each VC of the input buffer
-fed by this link and the cumulative credit counters of the link region.
+A link whose enable bit is clear sends nothing and ignores what it receives. After its own reset
+a link also sends nothing and ignores its input for 1,280 cycles, with status DOWN, so that a
+neighbour can tell this life of the node from the previous one (see Partner reset).
 
-Loss of sync (``lock`` low, or a run of bad words) brings the link back to training. Sequence
-numbers, replay state and credit state are kept, and traffic resumes where it stopped.
+After the enable bit is set, the link sends TRAIN words. Bit 0 of a TRAIN word's argument
+(``seen``) says that the sender has received 16 good TRAIN words in a row during this training,
+and stays set until the training ends. Bit 1 (``echo``) says that the sender has acted on the
+partner's reset and has not yet seen a word from it that was not fresh. A link leaves training
+when it has received 16 good TRAIN words in a row and either a TRAIN word with ``seen`` set or any
+good word other than TRAIN. A fresh link must also have loaded its credit counts (see Partner
+reset). Until it leaves training the link accepts no flit from the router.
+
+A TRAIN word carries ``fresh``, set while the sender has not completed a bring-up since its own
+reset, and, sampled in the same cycle, the occupancy of each VC of the input fed by this link and
+the cumulative credit counters of the link region.
+
+Loss of sync brings an up link back to training with its sequence numbers, replay buffer and
+credit state kept. Its causes are ``lock`` low, 8 bad words in a row, a good TRAIN word with
+``seen`` clear, and no word at all for 1,024 cycles. After training the link resumes with a
+replay, so nothing is lost.
+
+Replay
+~~~~~~
+
+Sequenced words are kept in a 64-entry replay buffer until acknowledged. The transmitter stops
+taking flits from the router while 64 words are unacknowledged or a replay is running.
+
+- The receiver accepts only the sequenced word with the expected number. On the first bad or
+  out-of-order word while up it sends NAK with the expected number, and repeats the NAK every 128
+  cycles until the expected word or a good REPLAY arrives.
+- A NAK with argument ``n`` acknowledges every word before ``n``, and the transmitter replays from
+  ``n``. With no ACK progress for 256 cycles, the transmitter replays from the oldest
+  unacknowledged word. A link coming back from loss of sync also resumes with a replay.
+- Every replay starts with REPLAY naming its first sequence number ``a``, even when there is
+  nothing left to resend. On a good REPLAY the receiver drops the next
+  ``(expected - a) mod 256`` sequenced words silently, each checked against its own sequence
+  number, provided the count is at most 64 (otherwise the marker is ignored). A late or repeated
+  NAK, or a timeout replay, therefore never causes another NAK.
 
 Partner reset
 ~~~~~~~~~~~~~
 
-When the partner's TRAIN words show ``fresh``, the partner has lost its state.
+When the partner's TRAIN words show ``fresh``, the partner has lost its state. The surviving side
+acts once per life of the partner, on the first good fresh TRAIN word. It acts again only after a
+good word that shows the partner not fresh, or after 1,024 cycles without any word.
 
-- The local transmitter drops what its replay buffer held and the rest of any packet it was
+- The surviving transmitter drops what its replay buffer held and the rest of any packet it was
   sending. Its count of each downstream VC becomes the number of packets granted to that output
-  and not yet started.
-- The local receiver completes any packet it was receiving with poisoned filler flits up to the
-  length in its header, so the router and the destination end it normally.
-- The fresh side loads its downstream counts from the occupancy in one good TRAIN word and takes
-  the counters in the same word as its baseline, applying only later differences. Occupancy alone
-  is not enough, because the surviving buffer keeps draining during training.
-- Every packet lost this way is counted (``lost_packet``).
+  and not yet started, and it takes the partner's counters in that word as its new baseline.
+- The surviving receiver completes any packet it was receiving with poisoned filler flits up to
+  the length in its header, so the router and the destination end it normally.
+- The fresh side ignores every link region until it receives a good TRAIN word with ``echo`` set.
+  From the first such word it loads its downstream counts from the occupancy and takes the
+  counters as its baseline, then applies only later differences. Occupancy alone is not enough,
+  because the surviving buffer keeps draining during training.
 
-Bad words
-~~~~~~~~~
+Link events
+~~~~~~~~~~~
 
-A word that matches none of its expected sidewords is dropped and counted (``crc_error``). The
-go-back-N replay described in the architecture is not yet implemented. Until it is, the sequenced
-words lost after a bad word are counted (``lost_word``), the packet they belonged to is completed
-with poisoned filler flits, and the receiver resynchronizes its sequence number from the next good
-header. The destination treats the poisoned packet like one with an AXI read error.
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - counted once per
+   * - ``crc_error``
+     - word that matches none of its expected sidewords
+   * - ``seq_error``
+     - good sequenced word that is neither expected nor a dropped duplicate
+   * - ``replay``
+     - replay started
+   * - ``retrain``
+     - return from up to training
+   * - ``partner_reset``
+     - action on a fresh partner
+   * - ``lost_word``
+     - unacknowledged word dropped at a partner reset, and flit of a cut packet discarded
+   * - ``lost_packet``
+     - packet completed with filler at the receiver, and packet cut at the transmitter
+   * - ``flit_tx``
+     - sequenced word sent
 
 Network interface
 -----------------
@@ -572,13 +629,21 @@ of different queues is free, also on one connection.
      - reserved
      - zero
 
-A command with another opcode, a disabled connection, a misaligned address or a length of zero or
-above 1 MiB completes at once with status BAD_CMD, takes no sequence number and sends nothing.
+Each queue holds 8 commands. ``cmd_rsp.ready`` answers for the queue named by ``qid`` and is
+high while that queue has room. A queue's head is issued when its connection has a free window
+slot, the interface has a free message entry (64 for all connections together) and its host port
+has room, and the queues whose heads can go are served round robin.
+
+A command with another opcode, a connection at or above 64 or not enabled, a misaligned address,
+or a length of zero or above 1 MiB is refused. It completes with status BAD_CMD, its tag, conn and
+length echoed and seq zero, takes no sequence number and sends nothing. Refused commands complete
+in the order they were accepted, through a buffer of two, and ``cmd_error`` is counted.
 
 A command is accepted only while a completion slot is free, so back-pressure on the completion
-port stalls command acceptance, never ejection. Each accepted command of a connection takes the
-next 16-bit sequence number when it is issued, and at most ``window`` messages of a connection
-are outstanding.
+port stalls command acceptance, never ejection. Each issued message of a connection takes the next
+16-bit sequence number, starting at zero after the connection is reset, and at most ``window``
+messages of a connection are unanswered. A window slot is freed by the message's ACK, NACK or
+timeout.
 
 Messages
 ~~~~~~~~
@@ -588,46 +653,77 @@ A message of ``L`` bytes is sent as ``ceil(L / 256)`` packets. Packet ``n`` carr
 remaining bytes over 32. Messages up to ``EAGER_MAX`` bytes, and every message while the routing
 mode is ordered only, are sent eager on the ordered request class: an EAGER_FIRST packet followed
 by EAGER_NEXT packets. The rendezvous for larger messages (RTS, CTS and adaptive DATA) is not yet
-implemented, so today every message is sent eager.
+implemented, so today every message is sent eager, and a CTS, RTS or DATA packet that arrives is
+dropped and counted.
 
-The interface reads the payload with 8-beat AXI4 INCR bursts of 32-byte beats, one burst per
-packet, split at 4 KB boundaries. A beat returned with SLVERR or DECERR is sent as a poisoned
-flit.
+Requests travel on VC 0, ACK and NACK on VC 5 and CTS on VC 7, all through the host port of the
+node pair. A header is sent once the packet before it on that port has finished its payload reads
+and the packet's own first payload beat is staged. The payload then follows without gaps unless
+the memory stalls. A response goes first at the next packet boundary of its port. At zero load the
+header reaches the router four cycles plus the AXI read latency after the command handshake.
 
-At the receiver, EAGER_FIRST allocates a tracker entry and appends it to its receive connection's
-list. The payload is written with AXI4 bursts at ``addr + offset``, split at 4 KB boundaries,
-with WSTRB covering only the message's bytes on a short last beat. Bytes of a poisoned flit are
-counted but not written, and the message then completes with status READ_ERR. A write response of
-SLVERR or DECERR gives status WRITE_ERR. Writes of different messages, and the bursts of one
-message, may reach memory in any order, so two messages aimed at the same bytes leave either
+The interface reads the payload with AXI4 INCR bursts of up to 8 beats of 32 bytes, one per
+packet, or two where the packet's bytes cross a 4 KB boundary. Reads use ID 0, so data returns in
+order, and up to 8 bursts are in flight. A beat returned with SLVERR or DECERR is sent as a
+poisoned flit and counted (``read_error``).
+
+Receiving
+~~~~~~~~~
+
+Responses are always taken from the host outputs. Request packets are checked, and a packet is
+dropped and counted (``drop_pkt``) when its header is poisoned, its connection is out of range,
+disabled, or has another source or generation, its length is 0 or above 8, its type is not one
+the interface handles, an EAGER_FIRST has a total of zero or above 1 MiB, or an EAGER_NEXT does
+not continue the connection's newest open message at the next offset.
+
+An EAGER_FIRST allocates a tracker entry and appends it to its receive connection's list. Payload
+is written at ``addr + offset`` with AXI4 INCR bursts of 32-byte beats and ID 0, one burst per
+packet or two where it crosses a 4 KB boundary, with WSTRB covering only the message's bytes on a
+short last beat. A poisoned flit is written with WSTRB zero, and the other flits of its packet are
+written normally. Up to 8 bursts are outstanding. Writes of different messages, and the bursts of
+one message, may reach memory in any order, so two messages aimed at the same bytes leave either
 one's data.
 
 A message is complete when all its bytes are accounted for and all its write responses are back.
-The entries of a receive connection complete in sequence order. The head entry, once complete,
-releases a receive completion and sends an ACK with its status to the sender. At the sender the
-ACK frees a window slot and releases the send completion.
+Its status is WRITE_ERR if any write response was SLVERR or DECERR (each counted as
+``write_error``), else READ_ERR if any flit was poisoned, else OK. The entries of a receive
+connection are released in sequence order. The head entry, once complete, releases a receive
+completion and sends an ACK with its status to the sender. At the sender the ACK frees the window
+slot and releases the send completion, whose status is the ACK's, or READ_ERR if the sender read a
+poisoned beat for the message.
 
-Tracker full. An EAGER_FIRST that finds no free tracker entry is dropped with the rest of its
-message and answered with a NACK (status NACK), and ``nack_sent`` is counted.
+Tracker full. An EAGER_FIRST that finds all 256 entries in use is dropped with the rest of its
+message and answered with a NACK (status NACK). No receive completion is released and
+``nack_sent`` is counted.
 
 Sequence gaps. The receiver expects the sequence numbers of a connection's messages in order,
-starting at zero after the connection is reset. An EAGER_FIRST ahead of the expected number means
-that earlier messages were lost in the network. The receiver then releases one receive completion
-with status SEQ_GAP and the first missing sequence number, counts ``seq_gap``, and continues from
-the new number. An EAGER_FIRST behind the expected number is dropped and counted.
+starting at zero after the connection is reset. A difference ``(seq - expected) mod 65536`` of 1
+to 32767 is a gap, meaning that earlier messages were lost in the network. The message is
+accepted, and just before its own completion a receive completion with status SEQ_GAP, the first
+missing sequence number, length zero and no ACK is released, and ``seq_gap`` is counted. A
+difference of 32768 or more is an old message, which is dropped and counted.
 
-Message timeout. With ``MSG_TIMEOUT`` nonzero, a send message without an ACK or NACK for that many
-cycles after its last packet was sent completes with status TIMEOUT, and a receive message that is
-not complete that long after its first packet completes with TIMEOUT. Late packets or responses of
-such a message are dropped.
+Message timeout. With ``MSG_TIMEOUT`` nonzero, a send message without an ACK or NACK that many
+cycles after its last packet was sent completes with status TIMEOUT (``tx_timeout``). A receive
+message that is not complete that many cycles after its first packet, or after the release of the
+message before it if that is later, completes with TIMEOUT and no ACK (``rx_timeout``). Either
+timeout may be detected up to 66 cycles late. Later packets or responses of such a message are
+dropped.
+
+Connection reset. SCONN_RESET completes every unanswered message of the connection with TIMEOUT,
+without counting it, and later responses to them are dropped. RCONN_RESET sets the expected
+sequence number to zero and closes the newest message. Entries that are already complete are still
+released with their completion and ACK, and incomplete ones are freed without either once their
+writes are back.
 
 Completions
 ~~~~~~~~~~~
 
 Completion records (``ck_cpl_t``) leave on the completion port. Send completions of one
 connection leave in sequence order, so an early NACK of a later message waits for the ACKs of the
-messages before it. Receive completions of one connection leave in sequence order. The order
-between send and receive completions, and between connections, is free.
+messages before it, and a send completion never leaves before the message's last packet has been
+injected. Receive completions of one connection leave in sequence order. Send and receive
+completions alternate when both wait, and the order between connections is free.
 
 .. list-table:: Completion record
    :header-rows: 1
@@ -680,10 +776,14 @@ Errors
 
    * - case
      - outcome
-   * - bad sideword on a link
-     - word dropped, ``crc_error`` counted, lost words counted, packet completed with poison
+   * - bad sideword or out-of-order word on a link
+     - word dropped, NAK, replay from a REPLAY marker, ``crc_error`` or ``seq_error`` counted
+   * - duplicate words after a REPLAY marker
+     - dropped silently by count
+   * - replay buffer full
+     - the link takes no new flit until an ACK frees entries, nothing is lost
    * - loss of sync
-     - retrain, state kept, ``retrain`` counted
+     - retrain, state kept, resume by replay, ``retrain`` counted
    * - partner reset
      - replay state and outgoing packet dropped, incoming packet completed with poison, counts
        rebuilt from a training word, ``partner_reset`` and ``lost_packet`` counted

@@ -9,10 +9,13 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-BUILD = os.path.join(ROOT, "build", "sim")
+BUILD = os.environ.get("SIM_BUILD", os.path.join(ROOT, "build", "sim"))
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", "2",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", "4",
+    # The testbenches' timing processes become single functions of 100,000 lines or more,
+    # which gcc takes over half an hour to optimize, so the C++ is built without optimization.
+    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
 
 
