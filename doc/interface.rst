@@ -316,17 +316,42 @@ consecutive order with no flit of another packet between them. A flit may leave 
 its packet has arrived, and the output's valid may drop inside a packet when the input is waiting
 for a flit.
 
-A packet waiting at an input with a free downstream credit is granted its output within the
+A packet waiting at an input with a downstream credit is granted its output within the
 starvation bound given under Router arbitration.
 
 Router arbitration
 ~~~~~~~~~~~~~~~~~~
 
-Each input VC offers its head packet and, while the head waits for an output that another input
-holds, its second packet if that is bound for a different output. A waiting head whose wait
-counter has saturated is old. Among the bids for one output old bids win, and bids of the same
-age are served round robin. The order in which bids from different inputs are granted is
-otherwise free.
+VC and switch allocation run in the same cycle. Each input VC offers its head packet and, while
+the head has a credit but its output is held by another input, its second packet if that is bound
+for an output the head cannot take. A bid is offered only for an output VC with a credit, so a
+grant never fails for lack of one. Adaptive bids prefer a productive port whose output is free,
+and then the adaptive VC of the input VC's own kind.
+
+A head that has waited 511 cycles is old. Among the bids for one output old bids win, and bids of
+the same age are served round robin. Because an input and an output stay joined for a whole
+packet, a waiting packet whose input and output are never free in the same cycle would otherwise
+wait for ever. An old head whose output is free while its own input is still busy therefore holds
+that output: it takes the credit at once, keeps the output idle, and is granted in the cycle its
+input reads its current tail. Each input holds at most one output at a time and serves its old
+heads round robin.
+
+Starvation bound. With outputs always ready and packets arriving without gaps, a head that keeps
+its credit is granted within 2,221 cycles of starting to wait (511 cycles to become old, then at
+most ten old heads per input, each granted within nine openings of its output 18 cycles apart plus
+nine cycles from hold to grant). The order of grants between inputs is otherwise free.
+
+Input timing. ``in_free_valid`` of an input pulses in the cycle after the input reads a packet's
+tail, at most once per cycle, and the freed space can take a header presented in the cycle of the
+pulse. ``in_occupancy[v]`` counts the packets of VC ``v`` whose header was presented before the
+current cycle, less the ``in_free_valid`` pulses before the current cycle. A flit leaves the
+router at the earliest three cycles after it was presented. Each output has a 4-flit FIFO and an
+output register, and ``out_flit`` is held while ``out_valid`` is high and ``out_ready`` low.
+
+Credits are taken at allocation, one per output per cycle. On ``out_restart`` each count becomes
+the number of packets granted to the output whose header has not left by the end of that cycle,
+and credits arriving in that cycle are ignored. On ``out_load`` the load count is added to each
+count, and credits arriving in the same cycle still apply.
 
 Router core ports
 ~~~~~~~~~~~~~~~~~

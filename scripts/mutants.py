@@ -41,7 +41,10 @@ def candidate(line):
     if not text or text.startswith("//") or text.startswith("`"):
         return False
     if re.match(r"(module|endmodule|import|parameter|localparam|input|output|typedef|"
-                r"logic|function|endfunction|end\b|begin\b|a_|assert|assume|cover)", text):
+                r"logic|function|endfunction|end\b|begin\b|a_|assert|assume|cover|for\b)", text):
+        return False
+    # Loop headers and reset branches give faults that every test finds at once.
+    if "rst_n" in text:
         return False
     return any(re.search(pattern, text) for _, pattern, _ in OPERATORS)
 

@@ -27,7 +27,22 @@ module ck_top_node
   ck_apb_rsp_t     apb_rsp;
 
   // DESIGN
-  ck_icn u_dut (
+  // A build with a small tracker lets two nodes fill it, because one sender issues at most 64
+  // messages at a time.
+  function automatic ck_cfg_t dut_config();
+    ck_cfg_t cfg;
+    cfg = CK_CFG_DEFAULT;
+`ifdef CK_TB_SMALL_TRACKER
+    cfg.tracker_entries = 32;
+`endif
+    return cfg;
+  endfunction
+
+  localparam ck_cfg_t DUT_CFG = dut_config();
+
+  ck_icn #(
+      .CFG(DUT_CFG)
+  ) u_dut (
       .clk    (clk),
       .rst_n  (rst_n),
       .phy_tx (phy_tx),

@@ -1,0 +1,2 @@
++define+CK_TB_SMALL_TRACKER
+-f dv/top/tb.f
