@@ -21,44 +21,47 @@ case, or says that it is not yet written.
      - serious
      - Every replay starts with a REPLAY control word naming its first sequence number. The
        receiver drops the words it already holds by count, silently.
-     - rumur model (``make model``); link tests of a lost NAK, a repeated NAK and an early ACK
-       timeout: not yet written, the replay is not built.
+     - rumur model (``make model``); ``link_lost_nak``, ``link_repeated_nak`` and
+       ``link_ack_timeout``, which check that duplicates raise no NAK.
    * - ACK and credits could not pass inside a packet, so a packet with a gap blocked them for
        about 60 cycles and the partner's replay buffer filled. The ACK loop was miscounted.
      - serious
      - Link-control words are told apart by their CRC kind and may go anywhere. The ACK loop is
        budgeted at 63 of 64 entries.
-     - link test with control words inside a packet with a long gap; the full-rate replay case
-       is not yet written.
+     - ``link_gap_in_packet`` and ``link_full_rate_no_stall`` (a full-rate direction never stalls
+       on a full replay buffer while the reverse direction carries a packet with a long gap).
    * - A packet being cut through from a node that resets is never finished, so its input and
        output wait for a tail for ever.
      - serious
      - The receiver completes the packet with poisoned filler flits up to its announced length.
-     - link test of a partner reset mid-packet on each side; two-node test with one node reset.
+     - ``link_partner_reset_a`` and ``link_partner_reset_b``; ``top_node_reset``, which fails
+       and is listed as a known issue.
    * - After a partner reset the fresh side starts its counts at zero while the surviving input
        still holds its old packets, and can overfill it, escape included.
      - serious
      - Training words carry the per-VC occupancy of the input fed by the link, and the fresh side
        starts from it. The surviving side counts the packets granted and not started.
-     - link partner-reset tests with credit checks.
+     - ``link_partner_reset_a``, ``link_partner_reset_b`` and ``link_reset_twice``, with credit
+       scoreboards; ``alloc_restart_load``.
    * - An AXI read error after a packet has started cannot be marked, because payload words have
        no spare bit.
      - serious
      - A poisoned word kind on the link and a poison bit on every flit inside the block.
-     - two-node test with SLVERR on beat 3 of a packet under way.
+     - ``top_slverr_beat3``.
    * - A poisoned message never completes, so its connection hangs.
      - serious
      - Poisoned bytes are counted without being written and the message completes as failed.
-     - two-node test with DECERR on every beat of one packet.
+     - ``top_decerr_packet``, with later messages on the connection completing.
    * - Ordered traffic only through H0 caps the torus at 51.6 % of bisection.
      - serious
      - The ordered pair's host port is the parity of the sum of both nodes' coordinates.
-     - route unit checks; the 4 x 4 x 2 torus run is not yet written.
+     - the top-level reference model checks every packet's host port; the 4 x 4 x 2 torus run is
+       not yet written.
    * - Dimension-order ties always going + overload the + links of rings of even size.
      - serious
      - Ties are broken by the parity of the current coordinate, which is the source's at the
        first hop in the dimension.
-     - router tie tests.
+     - ``router_ties``.
    * - Oldest-first VC allocation over 24 or more bidders does not fit the cycle.
      - serious
      - A saturated wait counter marks an old head, and two round-robin arbiters run in parallel
@@ -68,15 +71,16 @@ case, or says that it is not yet written.
      - serious
      - A VC may bid with its second packet when its head waits on a busy output and the second is
        bound elsewhere.
-     - router throughput test.
+     - ``router_throughput`` (85.3 % at the lowest output).
    * - One one-port staging macro caps injection at 0.56 flits per cycle.
      - minor
      - The staging buffer is built to take an AXI beat and give a flit every cycle.
-     - interface throughput at full load: not yet written.
+     - ``inject_unit_throughput`` (read channel 100 % busy).
    * - A NACK for a later message can complete before the ACK of an earlier one.
      - minor
      - Send completions of a connection leave in sequence order.
-     - two-node test with a window larger than the receiver's tracker allows.
+     - ``top_nack_window``, on a build with a 32-entry tracker because one sender issues at most
+       64 messages at a time.
    * - Packet credits waste storage on short packets.
      - minor
      - None. The requirements specify per-VC packet credits and maximum packets still sustain a
@@ -91,26 +95,29 @@ case, or says that it is not yet written.
      - serious
      - An old head whose output frees while its own input is busy holds that output idle until
        the input's packet ends, one such hold per input.
-     - router starvation test.
+     - ``alloc_starvation`` builds exactly this case and sees the waiting packet granted after 520
+       cycles; ``router_starvation`` runs a milder form on the whole router.
    * - Packets parked in the network from before a node reset can join a new message on a reset
        connection, because index, source and sequence numbers all match again.
      - serious
      - Every packet carries a 4-bit connection generation, which software changes at every
        connection reset. Packets of another generation are dropped.
-     - two-node test with one node reset in mid-traffic.
+     - ``top_node_reset``, which fails and is listed as a known issue.
    * - Training words with occupancy alone give no credit baseline that matches it, because the
        surviving buffer drains during training.
      - serious
      - Each training word carries the occupancy and the cumulative credit counters sampled in the
        same cycle, and the fresh side loads both from one word.
-     - link partner-reset tests; rumur model.
+     - ``link_reset_twice`` and the partner-reset tests; rumur model. The model also showed that
+       two resets of the partner in quick succession need a quiet time after reset and a silence
+       timeout to tell its two lives apart, which the link now has.
    * - Resetting a transit node can lose a message between two other nodes, and both ends hang
        without an error.
      - serious
      - The receiver checks message sequence numbers and reports a gap. Both ends have a
        programmable message timeout with error status and interrupt.
-     - two-node test with one node reset in mid-traffic; a transit-node case needs three nodes
-       and is not yet written.
+     - ``eject_unit_errors`` (sequence gap), ``eject_unit_timeout`` and
+       ``inject_unit_timeout``; the transit-node case needs three nodes and is not yet written.
    * - With the sequence number XORed into the CRC, one bit error in the sideword can make the
        next word pass as the expected one, so a payload is duplicated and one lost.
      - serious

@@ -75,6 +75,14 @@ module ck_router_tb;
   end
 
   // MONITORS
+  int unsigned escape_entries[NUM_PORTS];
+
+  always @(posedge clk) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (rst_n && evt[port].escape_entry) escape_entries[port]++;
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -309,6 +317,7 @@ module ck_router_tb;
       "ties": test_ties();
       "two_node": test_two_node();
       "escape_drop": test_escape_drop();
+      "adaptive_vc": test_adaptive_vc();
       "dateline_turn": test_dateline_turn();
       "eject": test_eject();
       "starvation": test_starvation();

@@ -297,9 +297,11 @@ task automatic test_escape_drop();
   ck_router_pkt drop_second;
   ck_router_pkt continuing;
   ck_router_pkt blocked;
+  int unsigned entries_before;
   cfg = make_cfg(8, 8, 8, 3, 3, 3);
   apply_reset(cfg);
   wait_cycles(4);
+  entries_before = escape_entries[PORT_XP];
   dst = make_xyz(5, 3, 3);
   for (int vc = 0; vc < NUM_VCS; vc++) sink_hold[PORT_XP][vc] = 1'b1;
 
@@ -323,6 +325,9 @@ task automatic test_escape_drop();
   // E empty downstream: the drop is allowed
   drop_first = send(PORT_H0, 0, KIND_A0, dst, 1'b0, 3, PORT_XP, KIND_E);
   wait_delivered(drop_first, 100, "adaptive packet with two free escape credits");
+  if (escape_entries[PORT_XP] != entries_before + 1)
+    tb_error($sformatf("%0d escape entry events at X+ after the first drop, expected 1",
+                       escape_entries[PORT_XP] - entries_before));
 
   // one free escape credit: no entry, but a packet already on the ring continues
   drop_second = send(PORT_H1, 0, KIND_A1, dst, 1'b0, 3, PORT_XP, KIND_E);
@@ -345,6 +350,34 @@ task automatic test_escape_drop();
   // both escape credits back: the drop is allowed again
   sink_release[PORT_XP][KIND_E] = 2;
   wait_delivered(drop_second, 100, "adaptive packet after the escape VC emptied");
+
+  // the two adaptive packets entered E, the two arriving on E did not
+  if (escape_entries[PORT_XP] != entries_before + 2)
+    tb_error($sformatf("%0d escape entry events at X+, expected 2",
+                       escape_entries[PORT_XP] - entries_before));
+  drain();
+endtask
+
+// ADAPTIVE VC CHOICE
+// Output X+ gets no credit back. Ordered packets take D0's reservation and the whole pool, so
+// each adaptive VC has only its reserved credit. An adaptive packet whose own kind is used up
+// must take the other adaptive VC.
+task automatic test_adaptive_vc();
+  ck_xyz_t dst;
+  ck_router_pkt fill[$];
+  ck_router_pkt first;
+  ck_router_pkt second;
+  apply_reset(make_cfg(8, 8, 8, 3, 3, 3));
+  wait_cycles(4);
+  dst = make_xyz(5, 3, 3);
+  for (int vc = 0; vc < NUM_VCS; vc++) sink_hold[PORT_XP][vc] = 1'b1;
+  for (int count = 0; count < 1 + SHARED_POOL; count++)
+    fill.push_back(send(count % 2 == 0 ? PORT_H0 : PORT_H1, 0, KIND_D0, dst, 1'b0, 1, PORT_XP));
+  foreach (fill[index]) wait_delivered(fill[index], 200, "ordered fill");
+  first = send(PORT_H0, 0, KIND_A1, dst, 1'b0, 2, PORT_XP, KIND_A1);
+  wait_delivered(first, 100, "adaptive packet on its own kind");
+  second = send(PORT_H1, 0, KIND_A1, dst, 1'b0, 2, PORT_XP, KIND_A0);
+  wait_delivered(second, 100, "adaptive packet on the other kind");
   drain();
 endtask
 
@@ -360,7 +393,8 @@ task automatic test_starvation();
   int waited;
   cfg = make_cfg(8, 8, 8, 3, 3, 3);
   apply_reset(cfg);
-  if (!$value$plusargs("starve_bound=%d", bound)) bound = 100;
+  // The specification's starvation bound.
+  if (!$value$plusargs("starve_bound=%d", bound)) bound = 2221;
   set_traffic_controls(0, 100, 0, 4, 8);
   wait_cycles(4);
   to_p = make_xyz(5, 3, 3);
@@ -378,7 +412,7 @@ task automatic test_starvation();
   src_hold[PORT_YP] = 1'b0;
   wait_cycles(40);
   wanted = send(PORT_XM, 1, KIND_D0, to_q, 1'b0, MAX_PAYLOAD, PORT_ZP);
-  wait_delivered(wanted, 2000, "starvation");
+  wait_delivered(wanted, bound + 500, "starvation");
   waited = int'(wanted.out_cycle - wanted.sent_cycle);
   $display("starvation: W header waited %0d cycles from input to output, bound %0d", waited, bound);
   if (waited > bound)
