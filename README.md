@@ -76,7 +76,7 @@ coverage and formal targets. See Known issues.
 | `make test` | builds and runs every test in `dv/*/tests.list` with Verilator, assertions on, random initial state, fixed seeds; `make test TESTS=regex` runs a subset |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make model` | rumur model of the link retry and credit protocol (outside CI) |
-| `.ci/run` | lint, elab, test and mutants, ending with `N passed, N failed` (117 passed, 0 failed on the last run, with 3 known test failures and 8 open survivors reported) |
+| `.ci/run` | lint, elab, test and mutants, ending with `N passed, N failed` (117 passed, 0 failed on the last run, with 3 known test failures and 7 open survivors reported) |
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Python 3 and rumur.
 
@@ -125,13 +125,16 @@ Figures from the tests named, run with `make test` on the design as it stands.
 - The 4 x 4 x 2 torus run, synthesis and timing at 360 MHz, power, layout, coverage and formal
   proofs have not been run. Allocation timing in one 2.78 ns cycle is the main timing risk.
 - Planted test faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): 29 of
-  the 30 are drawn, the power manager's one waits for that unit. Seven survivors have no killing
-  test yet and are listed in the table's open column (M09, M16, M17, M20, M21, M22, M26), one
-  (M27) is thought equivalent but not proved, and one (M06) is waived as equivalent with its
-  reason. `make mutants` reports the open rows as known issues.
+  the 30 are drawn, the power manager's one waits for that unit. Six survivors have no killing
+  test yet and are listed in the table's open column (M09, M16, M17, M20, M21, M26), one (M27)
+  is thought equivalent but not proved, and one (M06) is waived as equivalent with its reason.
+  `make mutants` reports the open rows as known issues.
 - `top_nack_window` fails: with the 32-entry tracker full, no NACK is sent and no message
-  completes, even after completions are released. Not yet diagnosed, and it may be a hang in the
-  ejection side.
+  completes, even after completions are released. Reading `ck_eject_msg` shows one cause: a
+  header, a NACK included, waits while a completed entry of its connection, or any completed
+  entry in the NACK's case, waits in the release stage for the completion port. Request ejection
+  can so wait on the completion port, against the protocol rule. Not yet fixed, and the hang after
+  the release is not yet explained.
 - `.ci/run` took 17 minutes on a clean clone (9 for lint, elab and tests, 8 for the planted
   faults), above the ten-minute aim, because every planted fault needs a testbench build.
 - Test binaries are built without C++ optimization, because the testbenches' timing processes
