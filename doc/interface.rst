@@ -575,6 +575,20 @@ good word that shows the partner not fresh, or after 1,024 cycles without any wo
   counters as its baseline, then applies only later differences. Occupancy alone is not enough,
   because the surviving buffer keeps draining during training.
 
+Protocol model
+~~~~~~~~~~~~~~
+
+The retry and credit rules above were checked with a rumur model (``make model``, outside CI) of
+two link ends with one data direction and one VC, sequence numbers modulo 3, a replay depth of 2
+and 4 packets. Its three runs each allow one fault: a corrupted or lost word, a loss of sync, or a
+partner reset. They check exactly-once in-order delivery, credits never lost or duplicated, and
+that every state can make progress, and found no error (1.2, 4.6 and 1.0 million states). The
+model leaves out the reverse data direction, payload words and filler, low power, real time and
+any combination of faults in one run. Switching off one rule at a time gave a counterexample for
+seven of them: the keepalive, the quiet time after reset, the silence timeout, the survivor
+taking the partner's counters as its baseline, acting once per life of the partner, leaving
+training on any good word other than TRAIN, and a REPLAY marker when the replay start jumps.
+
 Link events
 ~~~~~~~~~~~
 
