@@ -76,7 +76,7 @@ coverage and formal targets. See Known issues.
 | `make test` | builds and runs every test in `dv/*/tests.list` with Verilator, assertions on, random initial state, fixed seeds; `make test TESTS=regex` runs a subset |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make model` | rumur model of the link retry and credit protocol (outside CI) |
-| `.ci/run` | lint, elab, test and mutants, ending with `N passed, N failed` (117 passed, 0 failed on the last run, with 3 known test failures and 7 open survivors reported) |
+| `.ci/run` | lint, elab, test and mutants, ending with `N passed, N failed` (118 passed, 0 failed on the last run, with 3 known test failures and 7 open survivors reported) |
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Python 3 and rumur.
 
