@@ -19,6 +19,8 @@ module ck_router_tb;
   logic [NUM_PORTS-1:0] out_ready;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] out_credit;
   ck_router_evt_t [NUM_PORTS-1:0] evt;
+  logic [NUM_PORTS-1:0] out_demand;
+  logic [NUM_PORTS-1:0] in_empty;
 
   string test_name;
   bit traffic_stop;
@@ -46,6 +48,10 @@ module ck_router_tb;
       .out_restart   ('0),
       .out_load      ('0),
       .out_load_count('0),
+      .port_clk_en   ('1),
+      .alloc_clk_en  (1'b1),
+      .out_demand    (out_demand),
+      .in_empty      (in_empty),
       .evt           (evt)
   );
 
@@ -89,6 +95,12 @@ module ck_router_tb;
       if (out_valid != '0) tb_error($sformatf("out_valid %b during reset", out_valid));
       if (in_free_valid != '0) tb_error($sformatf("in_free_valid %b during reset", in_free_valid));
     end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (out_valid[port] && !out_demand[port])
+          tb_error($sformatf("output %0d holds a flit without out_demand", port));
+        if (in_empty[port] && in_occupancy[port] != '0)
+          tb_error($sformatf("input %0d reports empty with packets held", port));
+      end
       for (int port = 0; port < NUM_PORTS; port++) begin
         int held;
         held = 0;
@@ -191,6 +203,8 @@ module ck_router_tb;
       end
     end
     if (out_valid != '0) tb_error($sformatf("out_valid %b when empty", out_valid));
+    if (in_empty != '1) tb_error($sformatf("in_empty %b when empty", in_empty));
+    if (out_demand != '0) tb_error($sformatf("out_demand %b when empty", out_demand));
   endtask
 
   task automatic finish_test();

@@ -528,7 +528,7 @@ task automatic test_throughput();
   apply_reset(make_cfg(8, 8, 8, 7, 0, 4));
   set_traffic_controls(0, 100, 0, 20, 40);
   warmup = 2000;
-  window = 10000;
+  window = 20000;
   wait_cycles(4);
   for (int count = 0; count < warmup; count++) begin
     throughput_fill();

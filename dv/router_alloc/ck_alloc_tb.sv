@@ -122,6 +122,7 @@ module ck_alloc_tb;
       .head_ports(head_ports),
       .in_busy   (in_busy),
       .in_last   (in_last),
+      .out_enable('1),
       .grant     (grant),
       .take      (take),
       .out_busy  (out_busy)
@@ -146,6 +147,7 @@ module ck_alloc_tb;
         .out_load        (out_load[port]),
         .out_load_count  (out_load_count[port]),
         .credit_state    (credit_state[port]),
+        .holding         (),
         .evt_escape_entry(escape_entry[port]),
         .evt_flit_out    (flit_out[port])
     );

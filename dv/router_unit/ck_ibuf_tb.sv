@@ -52,6 +52,8 @@ module ck_ibuf_harness
       .clk       (clk),
       .rst_n     (rst_n),
       .route_cfg (route_cfg),
+      .clk_en    (1'b1),
+      .empty     (),
       .in_valid  (in_valid),
       .in_flit   (in_flit),
       .free_valid(free_valid),

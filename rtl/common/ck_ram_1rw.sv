@@ -19,10 +19,20 @@ module ck_ram_1rw #(
 
 `ifdef CK_ASAP7_MACROS
   // MACRO MAPPING
-  // The fake macros have no sleep pin, so sleep only blocks the chip enable.
+  // The fake macros have no sleep pin and their libraries charge internal energy on every clock
+  // edge, chip enable or not. The macro clock is therefore gated by the access itself.
+  logic macro_clk;
+
+  ck_clock_gate u_macro_gate (
+      .clk        (clk),
+      .enable     (access),
+      .test_enable(1'b0),
+      .gated_clk  (macro_clk)
+  );
+
   if (DEPTH == 256 && WIDTH == 256) begin : g_256x256
     fakeram7_256x256 u_macro (
-        .clk    (clk),
+        .clk    (macro_clk),
         .ce_in  (access),
         .we_in  (write),
         .addr_in(addr),
@@ -31,7 +41,7 @@ module ck_ram_1rw #(
     );
   end else if (DEPTH == 64 && WIDTH == 256) begin : g_64x256
     fakeram7_64x256 u_macro (
-        .clk    (clk),
+        .clk    (macro_clk),
         .ce_in  (access),
         .we_in  (write),
         .addr_in(addr),

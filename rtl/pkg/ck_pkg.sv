@@ -558,6 +558,40 @@ package ck_pkg;
     logic flit_tx;        // sequenced word sent
   } ck_link_evt_t;
 
+  // POWER
+  typedef enum logic [1:0] {
+    PWR_ON    = 2'd0,  // clocks running
+    PWR_ENTRY = 2'd1,  // entry handshake with the partner
+    PWR_LOW   = 2'd2,  // low power, port clocks may stop
+    PWR_WAKE  = 2'd3   // PHY wake and retraining
+  } ck_pwr_state_e;
+
+  typedef struct packed {
+    logic [15:0] idle;  // idle cycles before a port enters low power, zero disables
+  } ck_pwr_cfg_t;
+
+  // One-cycle pulses per router port, counted by the registers.
+  typedef struct packed {
+    logic entry;       // port entered low power
+    logic wake;        // port started to wake
+    logic wake_error;  // PHY entry or link return took too long
+  } ck_pwr_evt_t;
+
+  // Power control of one link, from ck_pwr.
+  typedef struct packed {
+    logic request;    // port idle for the programmed count
+    logic wake;       // demand on the port, wake or refuse entry
+    logic ram_sleep;  // replay buffer SRAM asleep
+  } ck_link_pwr_ctl_t;
+
+  // Power status of one link, to ck_pwr.
+  typedef struct packed {
+    ck_pwr_state_e state;
+    logic          idle;        // replay acknowledged, no NAK due, no packet open
+    logic          refused;     // entry refused or unanswered, one-cycle pulse
+    logic          wake_error;  // one-cycle pulse
+  } ck_link_pwr_t;
+
   typedef struct packed {
     logic escape_entry;  // packet granted an escape VC it was not on
     logic flit_out;      // flit left an output
@@ -569,6 +603,7 @@ package ck_pkg;
     logic pkt_injected;
     logic read_error;    // AXI read beat with an error response
     logic timeout;       // send message timed out
+    logic cts_drop;      // CTS matching no waiting transfer
   } ck_inject_evt_t;
 
   typedef struct packed {
@@ -578,6 +613,8 @@ package ck_pkg;
     logic write_error;  // AXI write response with an error
     logic seq_gap;      // message sequence gap at a receive connection
     logic timeout;      // receive message timed out
+    logic rts_received; // RTS taken, allocated or refused
+    logic data_drop;    // DATA packet dropped, also counted as drop_pkt
   } ck_eject_evt_t;
 
   // AXI4 AND APB

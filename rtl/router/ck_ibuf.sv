@@ -8,6 +8,9 @@ module ck_ibuf
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  ck_route_cfg_t                            route_cfg,
+    // POWER
+    input  logic                                     clk_en,      // port clock enable, for sleep
+    output logic                                     empty,
     // ARRIVALS
     input  logic                                     in_valid,
     input  ck_flit_t                                 in_flit,
@@ -298,27 +301,41 @@ module ck_ibuf
   // VC LIST UPDATE
   // A grant takes the head or the second packet off its list at the grant edge, so the next
   // cycle's bids no longer show it. A header written in the same cycle is appended after that.
+  // Every write address is compared against the slots ahead of the grant, which then only
+  // selects among the results.
+  logic [NUM_VCS-1:0] list_take;
+  logic [NUM_VCS-1:0] list_take_second;
+  logic [NUM_VCS-1:0] list_append;
+  logic [NUM_VCS-1:0] list_keeps;  // a packet stays on the list to link the new one after
+
+  always_comb begin
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      list_take[vc] = grant.valid && grant.in_vc == ck_vc_t'(vc);
+      list_take_second[vc] = list_take[vc] && grant.second;
+      list_append[vc] = wr_head && in_flit.vc == ck_vc_t'(vc);
+      list_keeps[vc] = vc_count[vc] > count_t'(1)
+          || (vc_count[vc] == count_t'(1) && !list_take[vc]);
+    end
+  end
+
   always_comb begin
     next_d = slot_next;
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      tail_d[vc]  = vc_tail[vc];
-      count_d[vc] = vc_count[vc];
-    end
-
-    if (grant.valid) begin
-      if (grant.second) begin
-        next_d[vc_head[grant.in_vc]] = slot_next[vc_second[grant.in_vc]];
-        if (vc_second[grant.in_vc] == vc_tail[grant.in_vc]) begin
-          tail_d[grant.in_vc] = vc_head[grant.in_vc];
-        end
+      logic second_is_tail;
+      second_is_tail = vc_second[vc] == vc_tail[vc];
+      tail_d[vc] = vc_tail[vc];
+      count_d[vc] = vc_count[vc] - count_t'(list_take[vc]) + count_t'(list_append[vc]);
+      if (list_take_second[vc]) begin
+        next_d[vc_head[vc]] = slot_next[vc_second[vc]];
+        if (second_is_tail) tail_d[vc] = vc_head[vc];
       end
-      count_d[grant.in_vc] = vc_count[grant.in_vc] - 1'b1;
     end
 
-    if (wr_head) begin
-      if (count_d[in_flit.vc] != '0) next_d[tail_d[in_flit.vc]] = alloc_slot;
-      tail_d[in_flit.vc]  = alloc_slot;
-      count_d[in_flit.vc] = count_d[in_flit.vc] + 1'b1;
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      if (list_append[vc]) begin
+        if (list_keeps[vc]) next_d[tail_d[vc]] = alloc_slot;
+        tail_d[vc] = alloc_slot;
+      end
     end
   end
 
@@ -347,15 +364,19 @@ module ck_ibuf
     logic    take_head;
     logic    take_second;
     logic    append;
-    count_t  kept;
-    slot_t   keep_head_slot;
-    slot_t   keep_second_slot;
-    ck_bid_t keep_head_bid;
-    ck_bid_t keep_second_bid;
-    slot_t   head_slot_d;
-    slot_t   second_slot_d;
-    ck_bid_t head_bid_d;
-    ck_bid_t second_bid_d;
+    logic    count_zero;
+    logic    count_one;
+    logic    count_two;
+    slot_t   head_slot_none;  // no grant
+    ck_bid_t head_bid_none;
+    slot_t   head_slot_shift;  // head granted
+    ck_bid_t head_bid_shift;
+    slot_t   head_slot_kept;  // second granted
+    ck_bid_t head_bid_kept;
+    slot_t   second_slot_none;
+    ck_bid_t second_bid_none;
+    slot_t   second_slot_taken;  // head or second granted
+    ck_bid_t second_bid_taken;
 
     assign third_slot = slot_next[vc_second[vc]];
     assign third_bid = '{valid: 1'b1, len: slot_len[third_slot], route: slot_route[third_slot]};
@@ -363,28 +384,49 @@ module ck_ibuf
     assign take_head = grant.valid && grant.in_vc == ck_vc_t'(vc) && !grant.second;
     assign take_second = grant.valid && grant.in_vc == ck_vc_t'(vc) && grant.second;
     assign append = wr_head && in_flit.vc == ck_vc_t'(vc);
-    assign kept = vc_count[vc] - count_t'(take_head || take_second);
+    assign count_zero = vc_count[vc] == '0;
+    assign count_one = vc_count[vc] == count_t'(1);
+    assign count_two = vc_count[vc] == count_t'(2);
 
-    assign keep_head_slot = take_head ? vc_second[vc] : vc_head[vc];
-    assign keep_head_bid = take_head ? bid[vc][1] : bid[vc][0];
-    assign keep_second_slot = take_head || take_second ? third_slot : vc_second[vc];
-    assign keep_second_bid = take_head || take_second ? third_bid : bid[vc][1];
-
+    // The next head and second are prepared for each grant case from registers, so the late
+    // grant only selects among them.
     always_comb begin
-      head_slot_d   = keep_head_slot;
-      head_bid_d    = keep_head_bid;
-      second_slot_d = keep_second_slot;
-      second_bid_d  = keep_second_bid;
-      if (append && kept == '0) begin
-        head_slot_d = alloc_slot;
-        head_bid_d  = new_bid;
+      head_slot_none  = vc_head[vc];
+      head_bid_none   = bid[vc][0];
+      head_slot_shift = vc_second[vc];
+      head_bid_shift  = bid[vc][1];
+      head_slot_kept  = vc_head[vc];
+      head_bid_kept   = bid[vc][0];
+      if (append && count_zero) begin
+        head_slot_none = alloc_slot;
+        head_bid_none  = new_bid;
       end
-      if (append && kept == count_t'(1)) begin
-        second_slot_d = alloc_slot;
-        second_bid_d  = new_bid;
+      if (append && count_one) begin
+        head_slot_shift = alloc_slot;
+        head_bid_shift  = new_bid;
+        head_slot_kept  = alloc_slot;
+        head_bid_kept   = new_bid;
       end
-      if (count_d[vc] == '0) head_bid_d = '0;
-      if (count_d[vc] < count_t'(2)) second_bid_d = '0;
+      if (count_zero && !append) head_bid_none = '0;
+      if (count_one && !append) begin
+        head_bid_shift = '0;
+        head_bid_kept  = '0;
+      end
+
+      second_slot_none  = vc_second[vc];
+      second_bid_none   = bid[vc][1];
+      second_slot_taken = third_slot;
+      second_bid_taken  = third_bid;
+      if (append && count_one) begin
+        second_slot_none = alloc_slot;
+        second_bid_none  = new_bid;
+      end
+      if (append && count_two) begin
+        second_slot_taken = alloc_slot;
+        second_bid_taken  = new_bid;
+      end
+      if (count_zero || (count_one && !append)) second_bid_none = '0;
+      if (count_one || (count_two && !append)) second_bid_taken = '0;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -393,18 +435,36 @@ module ck_ibuf
         vc_second[vc] <= '0;
         bid[vc]       <= '0;
       end else begin
-        vc_head[vc]   <= head_slot_d;
-        vc_second[vc] <= second_slot_d;
-        bid[vc][0]    <= head_bid_d;
-        bid[vc][1]    <= second_bid_d;
+        if (take_head) begin
+          vc_head[vc] <= head_slot_shift;
+          bid[vc][0]  <= head_bid_shift;
+        end else if (take_second) begin
+          vc_head[vc] <= head_slot_kept;
+          bid[vc][0]  <= head_bid_kept;
+        end else begin
+          vc_head[vc] <= head_slot_none;
+          bid[vc][0]  <= head_bid_none;
+        end
+        if (take_head || take_second) begin
+          vc_second[vc] <= second_slot_taken;
+          bid[vc][1]    <= second_bid_taken;
+        end else begin
+          vc_second[vc] <= second_slot_none;
+          bid[vc][1]    <= second_bid_none;
+        end
       end
     end
   end
 
+  // EMPTY AND SLEEP
+  // The buffer counts as empty only once the last free pulse and read data have gone, so the
+  // port clock can stop with nothing left to update.
+  assign empty      = free_mask == '1 && !free_valid && !rdq_valid;
+  assign bank_sleep = empty && !clk_en;
+
   // BANKS
   // The write takes the bank the read leaves idle. Either bank can hold every slot, so the
   // two never collide.
-  assign bank_sleep = free_mask == '1 && !in_valid;
   assign write_row  = slot_row(wr_slot, wr_idx);
   assign read_row   = slot_row(jn_slot, jn_idx);
 
@@ -537,6 +597,8 @@ module ck_ibuf
         && !(ck_port_is_link(
       grant.out_port
   ) && bid[grant.in_vc][0].route.adapt_ports[grant.out_port[PORT_W-1:0]]));
+  a_no_sleeping_access :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_sleep |-> bank_enable == '0);
   a_free_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(free_valid));
 `endif

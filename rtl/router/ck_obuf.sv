@@ -19,6 +19,7 @@ module ck_obuf
     input logic out_load,
     input logic [NUM_VCS-1:0][OCC_W-1:0] out_load_count,
     output ck_credit_state_t credit_state,
+    output logic holding,  // a flit in the FIFO or output register
     output logic evt_escape_entry,
     output logic evt_flit_out
 );
@@ -90,6 +91,8 @@ module ck_obuf
     if (!rst_n) accept <= 1'b0;
     else accept <= fill_next + FILL_W'(accept) < FILL_W'(CAPACITY);
   end
+
+  assign holding  = fifo_valid || out_valid;
 
   // HEADERS NOT YET OUT
   assign head_out = pop && out_flit.head;

@@ -21,6 +21,11 @@ module ck_router
     input logic [NUM_PORTS-1:0] out_restart,  // partner reset seen
     input logic [NUM_PORTS-1:0] out_load,  // own reset, partner occupancy
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0][OCC_W-1:0] out_load_count,
+    // POWER
+    input logic [NUM_PORTS-1:0] port_clk_en,  // input and output unit of each port
+    input logic alloc_clk_en,
+    output logic [NUM_PORTS-1:0] out_demand,
+    output logic [NUM_PORTS-1:0] in_empty,
     // EVENTS
     output ck_router_evt_t [NUM_PORTS-1:0] evt
 );
@@ -45,6 +50,73 @@ module ck_router
   ck_flit_t         [NUM_PORTS-1:0]                             xbar_flit;
   logic             [NUM_PORTS-1:0]                             escape_entry;
   logic             [NUM_PORTS-1:0]                             flit_out;
+  logic             [NUM_PORTS-1:0]                             out_holding;
+  logic             [NUM_PORTS-1:0]                             out_arriving;
+  logic             [NUM_PORTS-1:0]                             head_demand;
+  logic             [NUM_PORTS-1:0]                             out_enable;
+  logic             [NUM_PORTS-1:0]                             out_busy_or_off;
+
+  logic             [NUM_PORTS-1:0]                             in_clk_on;
+  logic             [NUM_PORTS-1:0]                             in_clk;
+  logic             [NUM_PORTS-1:0]                             out_clk_on;
+  logic             [NUM_PORTS-1:0]                             out_clk;
+  logic                                                         alloc_clk_on;
+  logic                                                         alloc_clk;
+
+  // CLOCK GATES
+  // A unit's clock also runs while the unit still has work of its own (a flit, a free pulse, a
+  // joined packet or an arriving credit), so an enable dropped early never strands state. New
+  // grants need both enables, which ck_swalloc checks.
+  always_comb begin
+    out_arriving = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (read_valid[port]) out_arriving[read_port[port]] = 1'b1;
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_gate
+    assign in_clk_on[port] = port_clk_en[port] || !in_empty[port];
+    assign out_clk_on[port] = port_clk_en[port] || out_busy[port] || out_holding[port]
+        || out_arriving[port] || out_credit[port] != '0 || out_restart[port] || out_load[port];
+
+    ck_clock_gate u_in_gate (
+        .clk        (clk),
+        .enable     (in_clk_on[port]),
+        .test_enable(1'b0),
+        .gated_clk  (in_clk[port])
+    );
+
+    ck_clock_gate u_out_gate (
+        .clk        (clk),
+        .enable     (out_clk_on[port]),
+        .test_enable(1'b0),
+        .gated_clk  (out_clk[port])
+    );
+  end
+
+  assign alloc_clk_on = alloc_clk_en || in_busy != '0 || out_busy != '0;
+
+  ck_clock_gate u_alloc_gate (
+      .clk        (clk),
+      .enable     (alloc_clk_on),
+      .test_enable(1'b0),
+      .gated_clk  (alloc_clk)
+  );
+
+  // DEMAND
+  // Head packets ask for every candidate output, adaptive ones included.
+  always_comb begin
+    head_demand = '0;
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        if (bid[in_port][vc][0].valid) head_demand = head_demand | head_ports[in_port][vc];
+      end
+    end
+  end
+
+  assign out_demand      = out_busy | out_holding | out_arriving | head_demand;
+  assign out_enable      = port_clk_en & {NUM_PORTS{alloc_clk_en}};
+  assign out_busy_or_off = out_busy | ~port_clk_en;
 
   // INPUT UNITS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_input
@@ -52,9 +124,11 @@ module ck_router
         .CFG    (CFG),
         .IN_PORT(ck_port_e'(port))
     ) u_ibuf (
-        .clk       (clk),
+        .clk       (in_clk[port]),
         .rst_n     (rst_n),
         .route_cfg (route_cfg),
+        .clk_en    (port_clk_en[port]),
+        .empty     (in_empty[port]),
         .in_valid  (in_valid[port]),
         .in_flit   (in_flit[port]),
         .free_valid(in_free_valid[port]),
@@ -75,11 +149,11 @@ module ck_router
   ck_vcalloc #(
       .CFG(CFG)
   ) u_vcalloc (
-      .clk         (clk),
+      .clk         (alloc_clk),
       .rst_n       (rst_n),
       .bid         (bid),
       .credit_state(credit_state),
-      .out_busy    (out_busy),
+      .out_busy    (out_busy_or_off),
       .grant       (grant),
       .req         (vc_req),
       .head_ports  (head_ports),
@@ -89,20 +163,20 @@ module ck_router
   ck_swalloc #(
       .CFG(CFG)
   ) u_swalloc (
-      .clk       (clk),
+      .clk       (alloc_clk),
       .rst_n     (rst_n),
       .req       (vc_req),
       .head_ports(head_ports),
       .in_busy   (in_busy),
       .in_last   (in_last),
+      .out_enable(out_enable),
       .grant     (grant),
       .take      (take),
       .out_busy  (out_busy)
   );
 
   // CROSSBAR
-  // Every slice stays enabled until the power manager drives these.
-  assign xbar_enable = '1;
+  assign xbar_enable = out_clk_on;
 
   ck_xbar #(
       .CFG(CFG)
@@ -123,7 +197,7 @@ module ck_router
         .CFG (CFG),
         .PORT(ck_port_e'(port))
     ) u_obuf (
-        .clk             (clk),
+        .clk             (out_clk[port]),
         .rst_n           (rst_n),
         .take            (take[port]),
         .accept          (accept[port]),
@@ -137,6 +211,7 @@ module ck_router
         .out_load        (out_load[port]),
         .out_load_count  (out_load_count[port]),
         .credit_state    (credit_state[port]),
+        .holding         (out_holding[port]),
         .evt_escape_entry(escape_entry[port]),
         .evt_flit_out    (flit_out[port])
     );
@@ -160,6 +235,14 @@ module ck_router
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_check
     a_one_grant_per_output :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(check_granted[port]));
+    a_flit_to_enabled_input :
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid[port] |-> port_clk_en[port]);
+    a_take_to_enabled_output :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      take[port].valid |-> port_clk_en[port] && alloc_clk_en);
+    a_grant_to_clocked_output :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      grant[port].valid |-> out_clk_on[grant[port].out_port] && alloc_clk_on);
     a_free_after_read :
     assert property (@(posedge clk) disable iff (!rst_n) in_free_valid[port] |-> $past(
         in_last[port]

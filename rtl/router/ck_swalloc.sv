@@ -10,6 +10,7 @@ module ck_swalloc
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] head_ports,
     input logic [NUM_PORTS-1:0] in_busy,  // input joined to an output
     input logic [NUM_PORTS-1:0] in_last,  // tail read this cycle
+    input logic [NUM_PORTS-1:0] out_enable,  // output clock enabled, may take new grants
     output ck_grant_t [NUM_PORTS-1:0] grant,  // per input, to the ibuf
     output ck_grant_t [NUM_PORTS-1:0] take,  // per output, to the obuf
     output logic [NUM_PORTS-1:0] out_busy  // per output, registered
@@ -20,6 +21,9 @@ module ck_swalloc
 
   // A busy input this close to its tail may reserve an output that no free input wants.
   localparam flits_t NEAR_FLITS = 2;
+  // An input and an output both this close to their tails may be paired ahead by a hold.
+  localparam flits_t SOON_FLITS = 4;
+  localparam flits_t OUT_NEAR_FLITS = 4;
 
   if (CFG.num_ports != NUM_PORTS || CFG.num_vcs != NUM_VCS) begin : g_config_check
     $error("ck_swalloc is built for %0d ports of %0d VCs", NUM_PORTS, NUM_VCS);
@@ -38,29 +42,50 @@ module ck_swalloc
   ck_vc_t    [NUM_PORTS-1:0] chosen_vc;
 
   // AVAILABILITY
-  // An input or output whose tail is read this cycle is free for a grant now.
+  // Arbitration sees only registered state, so an input or output whose tail is read this
+  // cycle still counts as busy and near. The tail read decides only at the end whether a winner
+  // is granted now or held, which keeps it off the arbitration path. An output whose packet
+  // ends within OUT_NEAR_FLITS cycles is soon free and may be held for its next packet.
   logic      [NUM_PORTS-1:0] in_free;
+  logic      [NUM_PORTS-1:0] in_now;  // free, or its tail read this cycle
   logic      [NUM_PORTS-1:0] in_near;
+  logic      [NUM_PORTS-1:0] in_soon;
   logic      [NUM_PORTS-1:0] out_freeing;
+  logic      [NUM_PORTS-1:0] out_near;
   logic      [NUM_PORTS-1:0] out_open;
+  logic      [NUM_PORTS-1:0] out_soon;  // frees shortly, may be held now
+  logic      [NUM_PORTS-1:0] out_now;  // free, or its tail read this cycle
 
   always_comb begin
     out_freeing = '0;
+    out_near    = '0;
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
-      in_free[in_port] = !in_joined[in_port] || in_last[in_port];
+      in_free[in_port] = !in_joined[in_port];
+      in_now[in_port]  = !in_joined[in_port] || in_last[in_port];
       in_near[in_port] = !in_free[in_port] && in_remaining[in_port] <= NEAR_FLITS;
+      in_soon[in_port] = !in_free[in_port] && in_remaining[in_port] <= SOON_FLITS;
       if (in_joined[in_port] && in_last[in_port]) out_freeing[in_output[in_port]] = 1'b1;
+      if (in_joined[in_port] && in_remaining[in_port] <= OUT_NEAR_FLITS) begin
+        out_near[in_output[in_port]] = 1'b1;
+      end
     end
-    out_open = (~out_joined | out_freeing) & ~out_held;
+    out_open = ~out_joined & ~out_held & out_enable;
+    out_soon = out_joined & out_near & ~out_held & out_enable;
+    out_now  = ~out_joined | out_freeing;
   end
 
   // BIDS PER VC
   // A VC bids with its head, or with its second packet while the head is blocked on an output
-  // that is not open and the second is bound for a port the head could never take.
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] vc_bid;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] vc_second;
-  ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0] vc_target;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] old_head;
+  // that is not open and the second is bound for a port the head could never take. Bids for
+  // open outputs come first, and a VC with none may bid for an output that frees soon.
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_bid;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_soon_bid;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_second;
+  ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_target;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                old_head;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                old_ready;  // head output open or soon
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] head_hot;  // head output, one-hot
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] target_hot;
 
   always_comb begin
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
@@ -69,16 +94,29 @@ module ck_swalloc
         ck_vc_req_t second_req;
         logic       head_ok;
         logic       second_ok;
+        logic       head_soon;
+        logic       second_soon;
+        logic       use_head;
         head_req = req[in_port][vc][0];
         second_req = req[in_port][vc][1];
         head_ok = head_req.valid && out_open[head_req.out_port];
         second_ok  = second_req.valid && head_req.valid && !out_open[head_req.out_port]
                   && !head_ports[in_port][vc][second_req.out_port]
                   && out_open[second_req.out_port];
+        head_soon = head_req.valid && out_soon[head_req.out_port];
+        second_soon = second_req.valid && head_req.valid && !out_open[head_req.out_port]
+            && !out_soon[head_req.out_port] && !head_ports[in_port][vc][second_req.out_port]
+            && out_soon[second_req.out_port];
+        use_head = head_ok || (!second_ok && head_soon);
         vc_bid[in_port][vc] = head_ok || second_ok;
-        vc_second[in_port][vc] = !head_ok;
-        vc_target[in_port][vc] = head_ok ? head_req : second_req;
+        vc_soon_bid[in_port][vc] = head_soon || second_soon;
+        vc_second[in_port][vc] = !use_head;
+        vc_target[in_port][vc] = use_head ? head_req : second_req;
         old_head[in_port][vc] = head_req.valid && head_req.old;
+        old_ready[in_port][vc] = head_ok || head_soon;
+        head_hot[in_port][vc] = NUM_PORTS'(1) << head_req.out_port;
+        target_hot[in_port][vc] = use_head ? head_hot[in_port][vc]
+            : NUM_PORTS'(1) << second_req.out_port;
       end
     end
   end
@@ -125,17 +163,25 @@ module ck_swalloc
   // busy input offers its chosen old head, or a round-robin pick when its tail is near, and a
   // busy input that wins an output holds it. Once such a hold has cost the chosen old head an
   // open output, the input makes no more of them until that head is granted.
-  logic   [NUM_PORTS-1:0] in_pick_valid;
-  logic   [NUM_PORTS-1:0] in_pick_old;
+  logic [NUM_PORTS-1:0] in_pick_old;
   ck_vc_t [NUM_PORTS-1:0] in_pick_vc;
-  logic   [NUM_PORTS-1:0] in_rr_used;
-  logic   [NUM_PORTS-1:0] in_granted;  // normal grant this cycle
-  logic   [NUM_PORTS-1:0] hold_start;  // busy winner holds its output
+  logic [NUM_PORTS-1:0] in_rr_used;
+  logic [NUM_PORTS-1:0] in_soon_used;
+  logic [NUM_PORTS-1:0] in_won;  // granted or held this cycle
+  logic [NUM_PORTS-1:0] hold_start;  // winner holds its output
+  ck_vc_req_t [NUM_PORTS-1:0] pick_req;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] pick_hot;  // [input][output]
+  logic [NUM_PORTS-1:0] pick_second;
 
   for (genvar in_port = 0; in_port < NUM_PORTS; in_port++) begin : g_input
-    logic [        NUM_VCS-1:0] unused_rr_grant;
+    logic [        NUM_VCS-1:0] rr_grant;
     logic [$clog2(NUM_VCS)-1:0] rr_index;
     logic                       rr_valid;
+    logic [        NUM_VCS-1:0] soon_grant;
+    logic [      NUM_PORTS-1:0] rr_hot;
+    logic [      NUM_PORTS-1:0] soon_hot;
+    logic [$clog2(NUM_VCS)-1:0] soon_index;
+    logic                       soon_valid;
 
     ck_rr_arb #(
         .N(NUM_VCS)
@@ -143,32 +189,65 @@ module ck_swalloc
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (vc_bid[in_port]),
-        .advance    ((in_granted[in_port] || hold_start[in_port]) && in_rr_used[in_port]),
-        .grant      (unused_rr_grant),
+        .advance    (in_won[in_port] && in_rr_used[in_port]),
+        .grant      (rr_grant),
         .grant_idx  (rr_index),
         .grant_valid(rr_valid)
     );
 
-    assign old_bid[in_port] = chosen_now[in_port] && vc_bid[in_port][chosen_now_vc[in_port]]
-                  && !vc_second[in_port][chosen_now_vc[in_port]];
+    ck_rr_arb #(
+        .N(NUM_VCS)
+    ) u_soon_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (vc_soon_bid[in_port]),
+        .advance    (in_won[in_port] && in_soon_used[in_port]),
+        .grant      (soon_grant),
+        .grant_idx  (soon_index),
+        .grant_valid(soon_valid)
+    );
+
+    assign old_bid[in_port] = chosen_now[in_port] && old_ready[in_port][chosen_now_vc[in_port]];
 
     always_comb begin
-      in_pick_valid[in_port] = 1'b0;
-      in_pick_old[in_port]   = 1'b0;
-      in_rr_used[in_port]    = 1'b0;
-      in_pick_vc[in_port]    = chosen_now_vc[in_port];
+      in_pick_old[in_port]  = 1'b0;
+      in_rr_used[in_port]   = 1'b0;
+      in_soon_used[in_port] = 1'b0;
+      in_pick_vc[in_port]   = chosen_now_vc[in_port];
       if (!hold_valid[in_port]) begin
         if (old_bid[in_port]) begin
-          in_pick_valid[in_port] = 1'b1;
-          in_pick_old[in_port]   = 1'b1;
+          in_pick_old[in_port] = 1'b1;
         end else if ((in_free[in_port] || (in_near[in_port] && !chosen_blocked_now[in_port]))
                      && rr_valid) begin
-          in_pick_valid[in_port] = 1'b1;
-          in_rr_used[in_port]    = 1'b1;
-          in_pick_vc[in_port]    = ck_vc_t'(rr_index);
+          in_rr_used[in_port] = 1'b1;
+          in_pick_vc[in_port] = ck_vc_t'(rr_index);
+        end else if ((in_free[in_port] || in_soon[in_port]) && !chosen_blocked_now[in_port]
+                     && soon_valid) begin
+          in_soon_used[in_port] = 1'b1;
+          in_pick_vc[in_port]   = ck_vc_t'(soon_index);
         end
       end
     end
+
+    // The requested output is formed one-hot from the arbiter grants, so the output stage
+    // does not wait for an encoded VC number.
+    always_comb begin
+      rr_hot   = '0;
+      soon_hot = '0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        if (rr_grant[vc]) rr_hot = rr_hot | target_hot[in_port][vc];
+        if (soon_grant[vc]) soon_hot = soon_hot | target_hot[in_port][vc];
+      end
+      pick_hot[in_port] = '0;
+      if (in_pick_old[in_port]) pick_hot[in_port] = head_hot[in_port][chosen_now_vc[in_port]];
+      else if (in_rr_used[in_port]) pick_hot[in_port] = rr_hot;
+      else if (in_soon_used[in_port]) pick_hot[in_port] = soon_hot;
+    end
+
+    // An old pick always names the head, whose output may be open or soon.
+    assign pick_req[in_port] = in_pick_old[in_port] ? req[in_port][in_pick_vc[in_port]][0]
+        : vc_target[in_port][in_pick_vc[in_port]];
+    assign pick_second[in_port] = !in_pick_old[in_port] && vc_second[in_port][in_pick_vc[in_port]];
   end
 
   // OUTPUT STAGE
@@ -176,9 +255,9 @@ module ck_swalloc
   // pick counts only when no free input asks for the output.
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_req;  // [output][input]
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_old;
-  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] unused_out_win;
+  logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_win;  // [output][input], one-hot
   logic  [NUM_PORTS-1:0]                out_win_valid;
-  port_t [NUM_PORTS-1:0]                out_win_input;
+  port_t [NUM_PORTS-1:0]                unused_win_input;
 
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_req_free;
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_req_near;
@@ -188,13 +267,13 @@ module ck_swalloc
     out_req_near = '0;
     out_old      = '0;
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
-      port_t target;
-      target = vc_target[in_port][in_pick_vc[in_port]].out_port;
-      out_old[target][in_port] = in_pick_old[in_port];
-      if (in_free[in_port] || in_pick_old[in_port]) begin
-        out_req_free[target][in_port] = in_pick_valid[in_port];
-      end else begin
-        out_req_near[target][in_port] = in_pick_valid[in_port];
+      for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
+        out_old[out_port][in_port] = in_pick_old[in_port] && pick_hot[in_port][out_port];
+        if (in_free[in_port] || in_pick_old[in_port]) begin
+          out_req_free[out_port][in_port] = pick_hot[in_port][out_port];
+        end else begin
+          out_req_near[out_port][in_port] = pick_hot[in_port][out_port];
+        end
       end
     end
     for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
@@ -212,16 +291,17 @@ module ck_swalloc
         .req        (out_req[out_port]),
         .old        (out_old[out_port]),
         .advance    (1'b1),
-        .grant      (unused_out_win[out_port]),
-        .grant_idx  (out_win_input[out_port]),
+        .grant      (out_win[out_port]),
+        .grant_idx  (unused_win_input[out_port]),
         .grant_valid(out_win_valid[out_port])
     );
   end
 
   // GRANTS, TAKES AND HOLDS
-  // A winner whose input is busy becomes a hold: its credit is taken now, the output stays
-  // idle, and the grant follows without a second take as soon as the input frees.
+  // A winner whose input is busy, or whose output frees only soon, becomes a hold: its credit
+  // is taken now, and the grant follows without a second take once input and output are free.
   logic      [NUM_PORTS-1:0] hold_grant;
+  logic      [NUM_PORTS-1:0] hold_out_free;
   ck_grant_t [NUM_PORTS-1:0] hold_next;
   flits_t    [NUM_PORTS-1:0] hold_flits_next;
 
@@ -231,31 +311,56 @@ module ck_swalloc
     hold_start      = '0;
     hold_next       = hold;
     hold_flits_next = hold_flits;
-    in_granted      = '0;
-    hold_grant      = hold_valid & in_free;
-
+    in_won          = '0;
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
-      if (hold_grant[in_port]) grant[in_port] = hold[in_port];
+      hold_out_free[in_port] = !out_joined[hold[in_port].out_port]
+          || out_freeing[hold[in_port].out_port];
+    end
+    hold_grant = hold_valid & in_now & hold_out_free;
+
+    // An input asks one output, so at most one output picks it. Its grant fields are its own
+    // pick, or its hold, and only the valid bit and the port wait for the output stage.
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      ck_grant_t chosen;
+      logic      won_now;
+      port_t     won_port;
+      chosen   = '0;
+      won_now  = 1'b0;
+      won_port = '0;
+      for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
+        if (out_win_valid[out_port] && out_win[out_port][in_port]) begin
+          won_port        = won_port | port_t'(out_port);
+          won_now         = won_now || out_now[out_port];
+          in_won[in_port] = 1'b1;
+        end
+      end
+      chosen.out_port = ck_port_e'(won_port);
+      chosen.valid = 1'b1;
+      chosen.in_vc = in_pick_vc[in_port];
+      chosen.second = pick_second[in_port];
+      chosen.out_vc = pick_req[in_port].out_vc;
+      if (hold_valid[in_port]) begin
+        grant[in_port]       = hold[in_port];
+        grant[in_port].valid = hold_grant[in_port];
+      end else begin
+        grant[in_port]       = chosen;
+        grant[in_port].valid = in_won[in_port] && in_now[in_port] && won_now;
+      end
+      hold_start[in_port] = in_won[in_port] && !(in_now[in_port] && won_now);
+      if (hold_start[in_port]) begin
+        hold_next[in_port] = chosen;
+        hold_flits_next[in_port] = flits_t'(pick_req[in_port].len) + 1'b1;
+      end
     end
 
     for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
-      port_t     winner;
-      ck_grant_t chosen;
-      winner          = out_win_input[out_port];
-      chosen.valid    = 1'b1;
-      chosen.in_vc    = in_pick_vc[winner];
-      chosen.second   = vc_second[winner][in_pick_vc[winner]];
-      chosen.out_port = ck_port_e'(out_port);
-      chosen.out_vc   = vc_target[winner][in_pick_vc[winner]].out_vc;
-      if (out_win_valid[out_port]) begin
-        take[out_port] = chosen;
-        if (in_free[winner]) begin
-          grant[winner]      = chosen;
-          in_granted[winner] = 1'b1;
-        end else begin
-          hold_start[winner] = 1'b1;
-          hold_next[winner] = chosen;
-          hold_flits_next[winner] = flits_t'(vc_target[winner][in_pick_vc[winner]].len) + 1'b1;
+      take[out_port].valid    = out_win_valid[out_port];
+      take[out_port].out_port = ck_port_e'(out_port);
+      for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+        if (out_win[out_port][in_port]) begin
+          take[out_port].in_vc  = take[out_port].in_vc | in_pick_vc[in_port];
+          take[out_port].second = take[out_port].second | pick_second[in_port];
+          take[out_port].out_vc = take[out_port].out_vc | pick_req[in_port].out_vc;
         end
       end
     end
@@ -280,7 +385,7 @@ module ck_swalloc
       for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
         if (hold_grant[in_port]) in_remaining[in_port] <= hold_flits[in_port];
         else if (grant[in_port].valid) begin
-          in_remaining[in_port] <= flits_t'(vc_target[in_port][in_pick_vc[in_port]].len) + 1'b1;
+          in_remaining[in_port] <= flits_t'(pick_req[in_port].len) + 1'b1;
         end else if (in_remaining[in_port] != '0) begin
           in_remaining[in_port] <= in_remaining[in_port] - 1'b1;
         end
@@ -337,18 +442,21 @@ module ck_swalloc
     a_one_grant_per_output :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grants_to_output));
     a_grant_input_free :
-    assert property (@(posedge clk) disable iff (!rst_n) grant[port].valid |-> in_free[port]);
+    assert property (@(posedge clk) disable iff (!rst_n) grant[port].valid |-> in_now[port]);
     a_grant_output_free :
     assert property (@(posedge clk) disable iff (!rst_n)
       grant[port].valid |-> !out_joined[grant[port].out_port] || out_freeing[grant[port].out_port]);
     a_joined_not_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
-      out_joined[port] && !out_freeing[port] |-> !grants_to_output[port] && !take[port].valid);
+      out_joined[port] && !out_freeing[port]
+      |-> !grants_to_output[port] && (!take[port].valid || out_soon[port]));
     a_held_owner_only :
     assert property (@(posedge clk) disable iff (!rst_n) out_held[port] |-> !take[port].valid);
     a_take_port :
     assert property (@(posedge clk) disable iff (!rst_n)
       take[port].valid |-> take[port].out_port == ck_port_e'(port));
+    a_take_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n) take[port].valid |-> out_enable[port]);
     a_last_when_joined :
     assert property (@(posedge clk) disable iff (!rst_n) in_last[port] |-> in_joined[port]);
     a_busy_matches :
