@@ -6,27 +6,31 @@ module ck_link_unit_tb;
   localparam int unsigned VC_LIMIT = 2;  // packets out per VC, well inside the input's credits
   localparam int unsigned WATCHDOG = 400_000;
 
-  logic                                                           clk;
-  logic                                                           phy_rst_n;
-  logic            [NUM_SIDES-1:0]                                rst_n;
-  logic            [NUM_SIDES-1:0]                                enable;
+  logic clk;
+  logic phy_rst_n;
+  logic [NUM_SIDES-1:0] rst_n;
+  logic [NUM_SIDES-1:0] enable;
 
-  ck_phy_tx_t      [NUM_SIDES-1:0]                                phy_tx;
-  ck_phy_rx_t      [NUM_SIDES-1:0]                                phy_rx;
-  logic            [NUM_SIDES-1:0]                                tx_valid;
-  ck_flit_t        [NUM_SIDES-1:0]                                tx_flit;
-  logic            [NUM_SIDES-1:0]                                tx_ready;
-  logic            [NUM_SIDES-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] tx_credit;
-  logic            [NUM_SIDES-1:0]                                tx_restart;
-  logic            [NUM_SIDES-1:0]                                tx_load;
-  logic            [NUM_SIDES-1:0][NUM_VCS-1:0][       OCC_W-1:0] tx_load_count;
-  logic            [NUM_SIDES-1:0]                                rx_valid;
-  ck_flit_t        [NUM_SIDES-1:0]                                rx_flit;
-  logic            [NUM_SIDES-1:0]                                rx_free_valid;
-  ck_vc_t          [NUM_SIDES-1:0]                                rx_free_vc;
-  logic            [NUM_SIDES-1:0][NUM_VCS-1:0][       OCC_W-1:0] rx_occupancy;
-  ck_link_status_t [NUM_SIDES-1:0]                                status;
-  ck_link_evt_t    [NUM_SIDES-1:0]                                evt;
+  ck_phy_tx_t [NUM_SIDES-1:0] phy_tx;
+  ck_phy_rx_t [NUM_SIDES-1:0] phy_rx;
+  ck_phy_rx_t [NUM_SIDES-1:0] phy_rx_model;
+  logic [NUM_SIDES-1:0] lp_ack_stuck;  // PHY never reports low power
+  logic [NUM_SIDES-1:0] tx_valid;
+  ck_flit_t [NUM_SIDES-1:0] tx_flit;
+  logic [NUM_SIDES-1:0] tx_ready;
+  logic [NUM_SIDES-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] tx_credit;
+  logic [NUM_SIDES-1:0] tx_restart;
+  logic [NUM_SIDES-1:0] tx_load;
+  logic [NUM_SIDES-1:0][NUM_VCS-1:0][OCC_W-1:0] tx_load_count;
+  logic [NUM_SIDES-1:0] rx_valid;
+  ck_flit_t [NUM_SIDES-1:0] rx_flit;
+  logic [NUM_SIDES-1:0] rx_free_valid;
+  ck_vc_t [NUM_SIDES-1:0] rx_free_vc;
+  logic [NUM_SIDES-1:0][NUM_VCS-1:0][OCC_W-1:0] rx_occupancy;
+  ck_link_status_t [NUM_SIDES-1:0] status;
+  ck_link_evt_t [NUM_SIDES-1:0] evt;
+  ck_link_pwr_ctl_t [NUM_SIDES-1:0] pwr_ctl;
+  ck_link_pwr_t [NUM_SIDES-1:0] pwr;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -52,6 +56,8 @@ module ck_link_unit_tb;
         .rx_free_valid(rx_free_valid[side]),
         .rx_free_vc   (rx_free_vc[side]),
         .rx_occupancy (rx_occupancy[side]),
+        .pwr_ctl      (pwr_ctl[side]),
+        .pwr          (pwr[side]),
         .evt          (evt[side])
     );
   end
@@ -62,23 +68,31 @@ module ck_link_unit_tb;
       .clk  (clk),
       .rst_n(phy_rst_n),
       .a_tx (phy_tx[0]),
-      .a_rx (phy_rx[0]),
+      .a_rx (phy_rx_model[0]),
       .b_tx (phy_tx[1]),
-      .b_rx (phy_rx[1])
+      .b_rx (phy_rx_model[1])
   );
+
+  always_comb begin
+    phy_rx = phy_rx_model;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (lp_ack_stuck[side]) phy_rx[side].lp_ack = 1'b0;
+    end
+  end
 
   // SOURCES
   // Header bits 191:184 hold the sender's epoch, 183:176 the VC, 175:144 the packet number and
   // 143:128 the payload length.
-  int unsigned        outstanding[NUM_SIDES] [NUM_VCS];
-  int unsigned        sent       [NUM_SIDES] [NUM_VCS];
-  int unsigned        epoch      [NUM_SIDES];
-  int unsigned        to_send    [NUM_SIDES];
+  int unsigned        outstanding [NUM_SIDES] [NUM_VCS];
+  int unsigned        sent        [NUM_SIDES] [NUM_VCS];
+  int unsigned        epoch       [NUM_SIDES];
+  int unsigned        to_send     [NUM_SIDES];
   int unsigned        gap_one_in;
-  bit                 src_active [NUM_SIDES];
-  int unsigned        flit_left  [NUM_SIDES];
-  int unsigned        flit_index [NUM_SIDES];
-  logic        [63:0] packet_id  [NUM_SIDES];
+  bit                 max_packets;
+  bit                 src_active  [NUM_SIDES];
+  int unsigned        flit_left   [NUM_SIDES];
+  int unsigned        flit_index  [NUM_SIDES];
+  logic        [63:0] packet_id   [NUM_SIDES];
 
   function automatic logic [FLIT_W-1:0] payload(input logic [63:0] id, input int unsigned index);
     logic [FLIT_W-1:0] data;
@@ -120,10 +134,13 @@ module ck_link_unit_tb;
           if (!src_active[side] && to_send[side] != 0) begin
             int unsigned vc;
             vc = $urandom_range(NUM_VCS - 1, 0);
+            for (int step = 0; step < NUM_VCS && outstanding[side][vc] >= VC_LIMIT; step++) begin
+              vc = (vc + 1) % NUM_VCS;
+            end
             if (outstanding[side][vc] < VC_LIMIT) begin
               ck_hdr_flit_t header;
               int unsigned  len;
-              len = $urandom_range(MAX_PAYLOAD, 0);
+              len = max_packets ? MAX_PAYLOAD : $urandom_range(MAX_PAYLOAD, 0);
               header = ck_hdr_flit_t'(payload(64'(sent[side][vc]), 99));
               header.hdr.route.len = LEN_W'(len);
               packet_id[side] = {8'(epoch[side]), 8'(vc), 32'(sent[side][vc]), 16'(len)};
@@ -265,6 +282,184 @@ module ck_link_unit_tb;
   // The occupancy register above lags the held count by one cycle, matching the rule that a
   // TRAIN word's occupancy and counters are sampled in the same cycle.
 
+  // POWER MANAGERS
+  // Each side has its own ck_pwr with the link on port 0. The source's backlog stands for the
+  // router's output demand and the sink's held packets for a non-empty input buffer. A test may
+  // drive a side's link controls by hand instead.
+  ck_pwr_cfg_t                                     pwr_cfg;
+  bit                                              manual       [NUM_SIDES];
+  ck_link_pwr_ctl_t [NUM_SIDES-1:0]                manual_ctl;
+  ck_link_pwr_ctl_t [NUM_SIDES-1:0][NUM_LINKS-1:0] auto_ctl;
+  ck_pwr_evt_t      [NUM_SIDES-1:0][NUM_PORTS-1:0] pwr_evt;
+  ck_pwr_state_e    [NUM_SIDES-1:0][NUM_PORTS-1:0] pwr_state;
+  logic             [NUM_SIDES-1:0][NUM_PORTS-1:0] port_clk_en;
+  logic             [NUM_SIDES-1:0]                alloc_clk_en;
+  logic             [NUM_SIDES-1:0][NUM_PORTS-1:0] out_demand;
+  logic             [NUM_SIDES-1:0][NUM_PORTS-1:0] in_empty;
+  ck_link_pwr_t     [NUM_SIDES-1:0][NUM_LINKS-1:0] link_pwr;
+
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_pwr
+    always_comb begin
+      bit holding;
+      holding = free_queue[side].size() != 0;
+      for (int vc = 0; vc < NUM_VCS; vc++) holding |= held[side][vc] != 0;
+      out_demand[side] = '0;
+      out_demand[side][0] = tx_valid[side] || src_active[side] || to_send[side] != 0;
+      in_empty[side] = '1;
+      in_empty[side][0] = !holding;
+      link_pwr[side] = '0;
+      link_pwr[side][0] = pwr[side];
+      pwr_ctl[side] = manual[side] ? manual_ctl[side] : auto_ctl[side][0];
+    end
+
+    ck_pwr u_pwr (
+        .clk         (clk),
+        .rst_n       (rst_n[side]),
+        .cfg         (pwr_cfg),
+        .out_demand  (out_demand[side]),
+        .in_empty    (in_empty[side]),
+        .port_clk_en (port_clk_en[side]),
+        .alloc_clk_en(alloc_clk_en[side]),
+        .link_pwr    (link_pwr[side]),
+        .link_pwr_ctl(auto_ctl[side]),
+        .inject_idle (1'b1),
+        .eject_idle  (1'b1),
+        .state       (pwr_state[side]),
+        .evt         (pwr_evt[side])
+    );
+  end
+
+  // LINK WORD MIX
+  // Words on each phy_tx inside the measuring window, and cycles over the whole run in which a
+  // flit waits on a full replay buffer while the link is up.
+  bit              measuring;
+  longint unsigned window;
+  longint unsigned word_total  [NUM_SIDES];
+  longint unsigned word_control[NUM_SIDES];
+  longint unsigned full_stall  [NUM_SIDES];
+
+  always @(posedge clk) begin
+    if (measuring) begin
+      window++;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (phy_tx[side].valid) begin
+          word_total[side]++;
+          if (!evt[side].flit_tx) word_control[side]++;
+        end
+      end
+    end
+  end
+
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_full
+    always @(posedge clk) begin
+      if (rst_n[side] && status[side].state == LINK_UP && tx_valid[side]
+          && g_link[side].u_link.u_tx.full) begin
+        full_stall[side]++;
+      end
+    end
+  end
+
+  // POWER MONITORS
+  // Counts of entries, wakes, wake errors and refusals per side, the low-power words each side
+  // sent, and a corruption armed to hit the n-th sequenced word a side sends.
+  int unsigned lp_entries [NUM_SIDES];
+  int unsigned lp_wakes   [NUM_SIDES];
+  int unsigned wake_errors[NUM_SIDES];
+  int unsigned refusals   [NUM_SIDES];
+  int unsigned lp_words   [NUM_SIDES]                         [3];  // LP_REQ, LP_ACK, LP_NAK
+  int unsigned seq_words  [NUM_SIDES];
+  int unsigned corrupt_at [NUM_SIDES];  // zero when not armed
+  int unsigned replays    [NUM_SIDES];
+  int unsigned crc_errors [NUM_SIDES];
+
+  always @(posedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (pwr_evt[side][0].entry) lp_entries[side]++;
+      if (pwr_evt[side][0].wake) lp_wakes[side]++;
+      if (pwr_evt[side][0].wake_error) wake_errors[side]++;
+      if (pwr[side].refused) refusals[side]++;
+      if (evt[side].replay) replays[side]++;
+      if (evt[side].partner_reset) $display("[%0d] side %0d partner reset", cycle, side);
+      if (evt[side].retrain) $display("[%0d] side %0d retrain", cycle, side);
+      if (pwr_evt[side][0].entry) $display("[%0d] side %0d low power", cycle, side);
+      if (pwr_evt[side][0].wake) $display("[%0d] side %0d wake", cycle, side);
+      if (evt[side].crc_error) crc_errors[side]++;
+      if (phy_tx[side].valid && !evt[side].flit_tx) begin
+        ck_ctl_word_t word;
+        word = ck_ctl_word_t'(phy_tx[side].word.data);
+        if (word.ctl == CTL_LP_REQ) lp_words[side][0]++;
+        if (word.ctl == CTL_LP_ACK) lp_words[side][1]++;
+        if (word.ctl == CTL_LP_NAK) lp_words[side][2]++;
+      end
+      if (rst_n[side] && status[side].state == LINK_LOW && pwr[side].state == PWR_ON) begin
+        $error("side %0d link shows low power in port state ON", side);
+        errors++;
+      end
+    end
+  end
+
+  // The PHY model samples phy_tx at the next rising edge, so a word seen at the falling edge is
+  // the next one to enter the cable.
+  always @(negedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (phy_tx[side].valid && evt[side].flit_tx) begin
+        seq_words[side]++;
+        if (corrupt_at[side] != 0 && seq_words[side] == corrupt_at[side]) begin
+          u_phy.corrupt_word(side, 0, 3);
+          corrupt_at[side] = 0;
+        end
+      end
+    end
+  end
+
+  task automatic arm_corruption(input int unsigned side, input int unsigned nth);
+    corrupt_at[side] = seq_words[side] + nth;
+  endtask
+
+  task automatic wait_state(input ck_pwr_state_e want, input int unsigned limit, input string what);
+    int unsigned waited;
+    waited = 0;
+    while (waited < limit && !(pwr[0].state == want && pwr[1].state == want)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == limit) begin
+      $error("%s: both sides not in power state %s after %0d cycles (%s, %s)", what, want.name(),
+             limit, pwr[0].state.name(), pwr[1].state.name());
+      errors++;
+    end
+    if (want == PWR_LOW && (status[0].state != LINK_LOW || status[1].state != LINK_LOW)) begin
+      $error("%s: link status not low power", what);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_up(input int unsigned limit, input string what);
+    int unsigned waited;
+    waited = 0;
+    while (waited < limit && !(status[0].state == LINK_UP && status[1].state == LINK_UP)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == limit) begin
+      $error("%s: link not up after %0d cycles", what, limit);
+      errors++;
+    end
+  endtask
+
+  task automatic report_power();
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      $display("side %0d power: %0d entries, %0d wakes, %0d wake errors, %0d refusals", side,
+               lp_entries[side], lp_wakes[side], wake_errors[side], refusals[side]);
+      $display("side %0d power words: LP_REQ %0d, LP_ACK %0d, LP_NAK %0d", side, lp_words[side][0],
+               lp_words[side][1], lp_words[side][2]);
+      if (wake_errors[side] != 0) begin
+        $error("side %0d wake errors", side);
+        errors++;
+      end
+    end
+  endtask
+
   // SEQUENCE
   task automatic wait_cycles(input int unsigned count);
     repeat (count) @(posedge clk);
@@ -302,6 +497,27 @@ module ck_link_unit_tb;
     end
   endtask
 
+  task automatic report_word_mix();
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      longint unsigned data_words;
+      data_words = word_total[side] - word_control[side];
+      $display("side %0d: %0d cycles measured, %0d words, %0d headers and payload, %0d control",
+               side, window, word_total[side], data_words, word_control[side]);
+      $display("side %0d: control share %0.2f %%, data rate %0.3f words per cycle", side,
+               100.0 * real'(word_control[side]) / real'(word_total[side]),
+               real'(data_words) / real'(window));
+      $display("side %0d: %0d cycles stalled on a full replay buffer", side, full_stall[side]);
+      if (full_stall[side] != 0) begin
+        $error("side %0d stalled on a full replay buffer", side);
+        errors++;
+      end
+      if (window == 0 || word_total[side] == 0) begin
+        $error("side %0d: nothing measured", side);
+        errors++;
+      end
+    end
+  endtask
+
   string       test;
   int unsigned seed;
   int unsigned packets;
@@ -314,6 +530,29 @@ module ck_link_unit_tb;
     errors = 0;
     allow_loss = 1'b0;
     gap_one_in = 4;
+    max_packets = 1'b0;
+    measuring = 1'b0;
+    pwr_cfg = '0;
+    manual_ctl = '0;
+    lp_ack_stuck = '0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      manual[side] = 1'b0;
+      lp_entries[side] = 0;
+      lp_wakes[side] = 0;
+      wake_errors[side] = 0;
+      refusals[side] = 0;
+      seq_words[side] = 0;
+      corrupt_at[side] = 0;
+      replays[side] = 0;
+      crc_errors[side] = 0;
+      for (int k = 0; k < 3; k++) lp_words[side][k] = 0;
+    end
+    window = 0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      word_total[side]   = 0;
+      word_control[side] = 0;
+      full_stall[side]   = 0;
+    end
     for (int side = 0; side < NUM_SIDES; side++) begin
       to_send[side] = 0;
       epoch[side]   = 0;
@@ -341,9 +580,181 @@ module ck_link_unit_tb;
       end
       "full_rate": begin
         gap_one_in = 0;
+        max_packets = 1'b1;
         to_send = '{packets, packets};
+        while (status[0].state != LINK_UP || status[1].state != LINK_UP) wait_cycles(1);
+        wait_cycles(500);
+        measuring = 1'b1;
+        while (to_send[0] != 0 && to_send[1] != 0) wait_cycles(1);
+        measuring = 1'b0;
         wait_drained(200_000);
         check_all_delivered();
+        report_word_mix();
+      end
+      // Side 1 sends nothing, so every ACK to side 0 rides in a CARRIER at its deadline.
+      "one_way": begin
+        gap_one_in = 0;
+        max_packets = 1'b1;
+        to_send = '{packets, 0};
+        while (status[0].state != LINK_UP || status[1].state != LINK_UP) wait_cycles(1);
+        wait_cycles(500);
+        measuring = 1'b1;
+        while (to_send[0] != 0) wait_cycles(1);
+        measuring = 1'b0;
+        wait_drained(200_000);
+        check_all_delivered();
+        report_word_mix();
+      end
+      // Bursts of traffic in either direction, each followed by low power on both sides.
+      "lp_cycles", "lp_errors": begin
+        pwr_cfg.idle = 16'd64;
+        if (test == "lp_errors") begin
+          u_phy.set_error_rate(0, 300);
+          u_phy.set_error_rate(1, 300);
+        end
+        wait_up(5000, "bring-up");
+        for (int k = 0; k < 10; k++) begin
+          int unsigned pick;
+          wait_state(PWR_LOW, 20_000, $sformatf("round %0d", k));
+          wait_cycles($urandom_range(200, 1));
+          pick = $urandom_range(2, 0);
+          if (pick != 1) to_send[0] += $urandom_range(40, 1);
+          if (pick != 0) to_send[1] += $urandom_range(40, 1);
+          wait_drained(100_000);
+        end
+        wait_state(PWR_LOW, 20_000, "end");
+        wait_cycles(2);
+        check_all_delivered();
+        report_power();
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          if (lp_entries[side] < 11) begin
+            $error("side %0d entered low power %0d times, expected 11", side, lp_entries[side]);
+            errors++;
+          end
+        end
+      end
+      // Side 1 has demand, so it refuses every LP_REQ with LP_NAK until the demand goes.
+      "lp_nak": begin
+        pwr_cfg.idle = 16'd32;
+        manual[1] = 1'b1;
+        manual_ctl[1].wake = 1'b1;
+        to_send = '{20, 20};
+        wait_drained(100_000);
+        wait_cycles(2000);
+        report_power();
+        if (lp_words[1][2] < 2 || refusals[0] < 2 || lp_entries[0] != 0 || lp_entries[1] != 0) begin
+          $error("expected repeated LP_NAK and no entry");
+          errors++;
+        end
+        manual_ctl[1].wake = 1'b0;
+        wait_state(PWR_LOW, 5000, "entry after the demand went");
+        if (lp_words[1][1] == 0) begin
+          $error("side 1 never sent LP_ACK");
+          errors++;
+        end
+        manual_ctl[1].wake = 1'b1;
+        wait_state(PWR_ON, 5000, "wake by side 1");
+        to_send = '{30, 30};
+        wait_drained(100_000);
+        check_all_delivered();
+        report_power();
+      end
+      // Both sides request in the same cycle, so the LP_REQ words cross and each side answers
+      // the other's with LP_ACK.
+      "lp_both": begin
+        manual  = '{1'b1, 1'b1};
+        to_send = '{20, 20};
+        wait_drained(100_000);
+        while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
+        manual_ctl[0].request = 1'b1;
+        manual_ctl[1].request = 1'b1;
+        wait_state(PWR_LOW, 5000, "entry");
+        manual_ctl[0].request = 1'b0;
+        manual_ctl[1].request = 1'b0;
+        if (lp_words[0][0] != 1 || lp_words[1][0] != 1 || lp_words[0][1] != 1
+            || lp_words[1][1] != 1) begin
+          $error("expected one LP_REQ and one LP_ACK from each side");
+          errors++;
+        end
+        wait_cycles(300);
+        manual_ctl[0].wake = 1'b1;
+        wait_state(PWR_ON, 5000, "wake by side 0");
+        manual_ctl[0].wake = 1'b0;
+        to_send = '{20, 20};
+        wait_drained(100_000);
+        check_all_delivered();
+        report_power();
+      end
+      // Side 1 is reset while both sides sleep. Its PHY wakes with the reset, side 0 sees
+      // wake_det, and the bring-up acts on the fresh partner.
+      "lp_partner_reset": begin
+        pwr_cfg.idle = 16'd64;
+        to_send = '{20, 20};
+        wait_drained(100_000);
+        wait_state(PWR_LOW, 20_000, "entry");
+        wait_cycles(100);
+        rst_n[1] = 1'b0;
+        epoch[1]++;
+        wait_cycles(5);
+        rst_n[1] = 1'b1;
+        wait_up(10_000, "after the reset");
+        if (evt_count[0][2] == 0) begin
+          $error("side 0 did not act on the reset partner");
+          errors++;
+        end
+        to_send = '{20, 20};
+        wait_drained(100_000);
+        wait_state(PWR_LOW, 20_000, "entry after the reset");
+        check_all_delivered();
+        report_power();
+      end
+      // Side 0's PHY never reports low power, so side 0 counts a wake error and wakes, and its
+      // PHY's wake brings side 1 back as well.
+      "lp_wake_error": begin
+        pwr_cfg.idle = 16'd64;
+        lp_ack_stuck[0] = 1'b1;
+        to_send = '{20, 20};
+        wait_drained(100_000);
+        while (wake_errors[0] == 0 && cycle < 20_000) wait_cycles(1);
+        lp_ack_stuck[0] = 1'b0;
+        if (wake_errors[0] != 1) begin
+          $error("side 0 counted %0d wake errors, expected 1", wake_errors[0]);
+          errors++;
+        end
+        wait_up(5000, "after the wake error");
+        to_send = '{20, 20};
+        wait_drained(100_000);
+        check_all_delivered();
+        if (wake_errors[1] != 0) begin
+          $error("side 1 counted a wake error");
+          errors++;
+        end
+        wake_errors[0] = 0;
+        report_power();
+      end
+      // The first word after a wake is corrupted, then the last word before an entry.
+      "lp_wake_replay": begin
+        pwr_cfg.idle = 16'd64;
+        max_packets  = 1'b1;
+        wait_state(PWR_LOW, 20_000, "first entry");
+        arm_corruption(0, 1);
+        to_send[0] = 1;
+        wait_drained(100_000);
+        if (replays[0] == 0 || crc_errors[1] == 0) begin
+          $error("no replay after the word corrupted after the wake");
+          errors++;
+        end
+        wait_state(PWR_LOW, 20_000, "second entry");
+        arm_corruption(0, MAX_PKT_FLITS);
+        to_send[0] = 1;
+        wait_drained(100_000);
+        wait_state(PWR_LOW, 20_000, "third entry");
+        if (replays[0] < 2 || crc_errors[1] < 2) begin
+          $error("no replay of the word corrupted before the entry");
+          errors++;
+        end
+        check_all_delivered();
+        report_power();
       end
       "errors": begin
         u_phy.set_error_rate(0, 200);

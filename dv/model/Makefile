@@ -1,9 +1,9 @@
 BUILD := ../../build/model
 RUMUR := rumur --threads 2 --deadlock-detection stuck
 
-.PHONY: all faults sync reset
+.PHONY: all faults sync reset lowpower lowpower_faults
 
-all: faults sync reset
+all: faults sync reset lowpower lowpower_faults
 
 # One lost or corrupted word, one loss of sync, one reset: each alone, in five minutes.
 faults: $(BUILD)/link_faults
@@ -28,6 +28,21 @@ $(BUILD)/link_reset.m: link.m
 	sed -e 's/^  MAX_FAULTS: [0-9]*;/  MAX_FAULTS: 0;/' \
 	    -e 's/^  MAX_SYNC:   [0-9]*;/  MAX_SYNC:   0;/' \
 	    -e 's/^  MAX_RESETS: [0-9]*;/  MAX_RESETS: 1;/' link.m > $@
+
+# Low-power handshake without faults, then with one bad or lost word and one data word per end.
+lowpower: $(BUILD)/lowpower
+	$(BUILD)/lowpower
+
+lowpower_faults: $(BUILD)/lowpower_faults
+	$(BUILD)/lowpower_faults
+
+$(BUILD)/lowpower.m: lowpower.m
+	mkdir -p $(BUILD)
+	sed -e 's/^  MAX_FAULTS: [0-9]*;/  MAX_FAULTS: 0;/' lowpower.m > $@
+
+$(BUILD)/lowpower_faults.m: lowpower.m
+	mkdir -p $(BUILD)
+	sed -e 's/^  DATA_MAX:   [0-9]*;/  DATA_MAX:   1;/' lowpower.m > $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --output $@ $<

@@ -1,4 +1,4 @@
-// Link layer of one torus port: framing, CRC, sequence, credits, bring-up.
+// Link layer of one torus port: framing, CRC, sequence, credits, bring-up and low power.
 module ck_link
   import ck_pkg::*;
   import ck_link_pkg::*;
@@ -26,9 +26,24 @@ module ck_link
     input logic rx_free_valid,
     input ck_vc_t rx_free_vc,
     input logic [NUM_VCS-1:0][OCC_W-1:0] rx_occupancy,
+    // POWER
+    input ck_link_pwr_ctl_t pwr_ctl,
+    output ck_link_pwr_t pwr,
     // EVENTS
     output ck_link_evt_t evt
 );
+
+  // DATAPATH CLOCK
+  // Nothing in the receive and transmit datapaths changes while the PHY is in low power, so their
+  // clock stops there. Bring-up, credits and the power control keep the free clock.
+  logic datapath_clk;
+
+  ck_clock_gate u_datapath_gate (
+      .clk        (clk),
+      .enable     (pwr.state != PWR_LOW),
+      .test_enable(1'b0),
+      .gated_clk  (datapath_clk)
+  );
 
   // RECEIVER
   ck_link_state_e state;
@@ -51,16 +66,20 @@ module ck_link
   logic           rx_crc_error;
   logic           rx_seq_error;
   logic           rx_lost_packet;
+  logic           rx_idle;
+  logic           lp_enter;
+  logic           lp_exit;
+  logic           lp_train_hold;
 
   ck_link_rx #(
       .CFG(CFG)
   ) u_rx (
-      .clk            (clk),
+      .clk            (datapath_clk),
       .rst_n          (rst_n),
-      .active         (state != LINK_DOWN),
+      .active         (state == LINK_TRAIN || state == LINK_UP),
       .link_up        (state == LINK_UP),
       .partner_reset  (partner_reset),
-      .retrain        (retrain),
+      .retrain        (retrain || lp_enter),
       .phy_valid      (phy_rx.valid),
       .phy_word       (phy_rx.word),
       .sync           (sync),
@@ -69,6 +88,7 @@ module ck_link
       .nak_request    (nak_request),
       .nak_sent       (nak_sent),
       .ack_request    (ack_request),
+      .idle           (rx_idle),
       .rx_valid       (rx_valid),
       .rx_flit        (rx_flit),
       .evt_crc_error  (rx_crc_error),
@@ -83,6 +103,9 @@ module ck_link
       .enable         (enable),
       .lock           (phy_rx.lock),
       .word           (sync),
+      .lp_hold        (lp_train_hold),
+      .lp_enter       (lp_enter),
+      .lp_exit        (lp_exit),
       .state          (state),
       .fresh          (fresh),
       .seen           (seen),
@@ -117,15 +140,26 @@ module ck_link
   );
 
   // TRANSMITTER
-  logic tx_replay;
-  logic tx_flit_sent;
-  logic tx_lost_word;
-  logic tx_lost_packet;
+  logic    tx_replay;
+  logic    tx_flit_sent;
+  logic    tx_lost_word;
+  logic    tx_lost_packet;
+  logic    tx_idle;
+  logic    tx_empty;
+  logic    region_due;
+  logic    lp_send;
+  ck_ctl_e lp_ctl;
+  ck_seq_t lp_arg;
+  logic    lp_sent;
+  logic    lp_hold;
+  logic    lp_quiet;
+  logic    lp_req;
+  logic    ram_sleep;
 
   ck_link_tx #(
       .CFG(CFG)
   ) u_tx (
-      .clk            (clk),
+      .clk            (datapath_clk),
       .rst_n          (rst_n),
       .state          (state),
       .fresh          (fresh),
@@ -134,6 +168,17 @@ module ck_link
       .partner_reset  (restart_q),
       .enter_up       (enter_up_q),
       .carrier_request(carrier_request),
+      .lp_send        (lp_send),
+      .lp_ctl         (lp_ctl),
+      .lp_arg         (lp_arg),
+      .lp_sent        (lp_sent),
+      .hold           (lp_hold),
+      .quiet          (lp_quiet),
+      .lp_req         (lp_req),
+      .ram_sleep      (ram_sleep),
+      .idle           (tx_idle),
+      .empty          (tx_empty),
+      .region_due     (region_due),
       .ack_in_valid   (info.region_valid),
       .ack_in         (info.ack),
       .nak_in_valid   (info.nak_valid),
@@ -152,6 +197,40 @@ module ck_link
       .evt_flit_tx    (tx_flit_sent),
       .evt_lost_word  (tx_lost_word),
       .evt_lost_packet(tx_lost_packet)
+  );
+
+  // LOW POWER
+  logic link_idle;
+
+  assign link_idle = tx_idle && rx_idle && !tx_valid && !rx_free_valid;
+
+  ck_link_lp u_lp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .link_state(state),
+      .link_idle (link_idle),
+      .region_due(region_due),
+      .pwr_ctl   (pwr_ctl),
+      .pwr       (pwr),
+      .ram_sleep (ram_sleep),
+      .lock      (phy_rx.lock),
+      .lp_ack    (phy_rx.lp_ack),
+      .wake_det  (phy_rx.wake_det),
+      .lp_req    (lp_req),
+      .ctl_valid (info.ctl_valid),
+      .ctl       (info.ctl),
+      .arg       (info.nak_seq),
+      .seq_valid (info.seq_valid),
+      .send_valid(lp_send),
+      .send_ctl  (lp_ctl),
+      .send_arg  (lp_arg),
+      .send_taken(lp_sent),
+      .tx_hold   (lp_hold),
+      .tx_quiet  (lp_quiet),
+      .tx_empty  (tx_empty),
+      .train_hold(lp_train_hold),
+      .enter_low (lp_enter),
+      .exit_low  (lp_exit)
   );
 
   // STATUS AND EVENTS
@@ -229,8 +308,18 @@ module ck_link
   assert property (@(posedge clk) disable iff (!rst_n) !(tx_restart && tx_load));
   a_power_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {phy_rx.lp_ack, phy_rx.wake_det}
+      {phy_rx.lp_ack, phy_rx.wake_det, pwr_ctl}
   ));
+
+  // Nothing may be owed to the partner while the PHY is in low power.
+  a_low_owes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pwr.state == PWR_LOW |-> tx_idle && rx_idle && u_tx.ack_value == u_tx.sent_ack);
+  a_low_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pwr.state == PWR_LOW |-> !rx_valid && !phy_tx.valid && !info.region_valid && !info.ctl_valid);
+  a_low_not_up :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr.state == PWR_LOW |-> state == LINK_LOW);
 `endif
 
 endmodule

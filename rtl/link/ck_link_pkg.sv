@@ -11,11 +11,18 @@ package ck_link_pkg;
   localparam int unsigned KEEPALIVE = 256;  // idle cycles in UP before a CARRIER is sent
   localparam int unsigned SILENCE = 1024;  // cycles without a received word that drop the partner
   localparam int unsigned QUIET = 1280;  // cycles after reset with nothing sent or received
-  localparam int unsigned CARRIER_FORCE = 2;  // cycles a change may wait for a header
+  // An ACK or credit change waits for a header until it is CARRIER_FORCE cycles old. The ACK
+  // loop of the replay buffer allows 14 cycles from the change to the word that carries it.
+  localparam int unsigned CARRIER_FORCE = 13;
   localparam int unsigned REPLAY_DEPTH = 64;
   localparam int unsigned TRAIN_SEEN_BIT = 0;  // TRAIN argument bits
   localparam int unsigned TRAIN_ECHO_BIT = 1;
   localparam int unsigned VC_MAX_OUTSTANDING = 10;  // packets of one VC a sender can have out
+  localparam int unsigned LP_ANSWER_TIMEOUT = 512;  // answer trip plus the PHY entry limit, with margin
+  localparam int unsigned LP_HOLD_TIMEOUT = 512;  // answer trip plus the PHY entry limit, with margin
+  localparam int unsigned LP_ENTRY_LIMIT = 256;  // cycles the PHY may take to report low power
+  localparam int unsigned WAKE_LIMIT = 4096;  // cycles from the wake to UP before a wake error
+  localparam int unsigned PROBE_LOCK_LOW = 1024;  // lock low in training before a wake probe
 
   localparam int unsigned REPLAY_ADDR_W = $clog2(REPLAY_DEPTH);
   localparam int unsigned REPLAY_CNT_W = REPLAY_ADDR_W + 1;
@@ -26,6 +33,9 @@ package ck_link_pkg;
   localparam int unsigned KEEPALIVE_W = $clog2(KEEPALIVE + 1);
   localparam int unsigned SILENCE_W = $clog2(SILENCE + 1);
   localparam int unsigned QUIET_W = $clog2(QUIET + 1);
+  localparam int unsigned CARRIER_AGE_W = $clog2(CARRIER_FORCE + 1);
+  localparam int unsigned LP_TIMER_W = $clog2(WAKE_LIMIT + 1);
+  localparam int unsigned PROBE_W = $clog2(PROBE_LOCK_LOW + 1);
 
   typedef logic [LINK_SEQ_W-1:0] ck_seq_t;
   typedef logic [NUM_VCS-1:0][CREDIT_CNT_W-1:0] ck_credit_cnt_t;
@@ -125,6 +135,18 @@ package ck_link_pkg;
   endfunction
 
   // INTERNAL TYPES
+  // Low-power handshake of one link end.
+  typedef enum logic [2:0] {
+    LP_OFF     = 3'd0,  // normal operation
+    LP_ASK     = 3'd1,  // LP_REQ sent, waiting for the answer
+    LP_HOLD    = 3'd2,  // LP_ACK sent, waiting for the partner's PHY to go low
+    LP_COMMIT  = 3'd3,  // agreed, letting the last word leave
+    LP_ENTER   = 3'd4,  // lp_req high, waiting for lp_ack
+    LP_SLEEP   = 3'd5,  // PHY in low power
+    LP_WAKE    = 3'd6,  // lp_req low, waiting for lp_ack to fall
+    LP_RETRAIN = 3'd7   // training after the wake
+  } ck_lp_state_e;
+
   // A received word after the sideword check, one cycle after the data term was registered.
   typedef struct packed {
     logic              valid;
@@ -153,6 +175,9 @@ package ck_link_pkg;
     ck_credit_cnt_t credit;
     logic           nak_valid;     // good NAK word
     ck_seq_t        nak_seq;
+    logic           ctl_valid;     // good link-control word
+    ck_ctl_e        ctl;
+    logic           seq_valid;     // good sequenced word while up
   } ck_rx_info_t;
 
 endpackage

@@ -22,6 +22,7 @@ module ck_link_rx
     output logic         nak_request,
     input  logic         nak_sent,
     output logic         ack_request,     // replay marker seen, send the ACK again
+    output logic         idle,            // no packet open, no replay awaited
     // ROUTER
     output logic         rx_valid,
     output ck_flit_t     rx_flit,
@@ -252,19 +253,26 @@ module ck_link_rx
   end
 
   // INFO TO THE LINK
-  logic    region_valid_q;
-  logic    nak_valid_q;
-  ck_seq_t ack_q;
-  ck_seq_t nak_seq_q;
+  logic           region_valid_q;
+  logic           nak_valid_q;
+  logic           ctl_valid_q;
+  logic           seq_valid_q;
+  ck_seq_t        ack_q;
+  ck_seq_t        nak_seq_q;
   ck_credit_cnt_t credit_q;
+  ck_ctl_e        ctl_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       region_valid_q <= 1'b0;
       nak_valid_q    <= 1'b0;
+      ctl_valid_q    <= 1'b0;
+      seq_valid_q    <= 1'b0;
     end else begin
       region_valid_q <= word_ctl || (accept && is_header);
       nak_valid_q    <= word_ctl && ctl_word.ctl == CTL_NAK;
+      ctl_valid_q    <= word_ctl;
+      seq_valid_q    <= word_seq;
     end
   end
 
@@ -272,6 +280,7 @@ module ck_link_rx
     ack_q     <= ctl_word.link.ack;
     credit_q  <= ctl_word.link.credit;
     nak_seq_q <= ctl_word.arg;
+    ctl_q     <= ctl_word.ctl;
   end
 
   always_comb begin
@@ -280,6 +289,9 @@ module ck_link_rx
     info.credit       = credit_q;
     info.nak_valid    = nak_valid_q;
     info.nak_seq      = nak_seq_q;
+    info.ctl_valid    = ctl_valid_q;
+    info.ctl          = ctl_q;
+    info.seq_valid    = seq_valid_q;
 
     sync.valid        = check.valid;
     sync.good         = check.valid && (check.ctl_ok || check.seq_ok);
@@ -289,6 +301,8 @@ module ck_link_rx
     sync.echo         = ctl_word.arg[TRAIN_ECHO_BIT];
     sync.occupancy    = ctl_word.occupancy;
   end
+
+  assign idle = !in_packet && !filling && !waiting && !nak_request;
 
   // EVENTS
   always_ff @(posedge clk or negedge rst_n) begin

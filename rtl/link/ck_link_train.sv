@@ -8,6 +8,10 @@ module ck_link_train
     input  logic           enable,
     input  logic           lock,
     input  ck_rx_sync_t    word,             // word decided by the receiver this cycle
+    // LOW POWER
+    input  logic           lp_hold,          // lock loss belongs to the entry handshake
+    input  logic           lp_enter,         // UP to LOW
+    input  logic           lp_exit,          // LOW to TRAIN, state kept
     // STATE
     output ck_link_state_e state,
     output logic           fresh,            // no bring-up completed since reset
@@ -55,7 +59,7 @@ module ck_link_train
       silence_count <= '0;
     end else begin
       if (quiet_count != '0) quiet_count <= quiet_count - 1'b1;
-      if (!active || word.valid || silent) silence_count <= '0;
+      if (!active || word.valid || silent || state == LINK_LOW) silence_count <= '0;
       else silence_count <= silence_count + 1'b1;
     end
   end
@@ -79,8 +83,8 @@ module ck_link_train
   // word may have been sampled before that sender took packets from this end's previous life.
   assign load_word = state != LINK_DOWN && fresh && !loaded && word_echo;
 
-  assign sync_lost = !lock || (word_bad && bad_count == BAD_CNT_W'(BAD_LIMIT - 1));
-  assign retrain   = active && state == LINK_UP
+  assign sync_lost = (!lock && !lp_hold) || (word_bad && bad_count == BAD_CNT_W'(BAD_LIMIT - 1));
+  assign retrain   = active && state == LINK_UP && !lp_enter
                   && (sync_lost || silent || (word_train && !word_seen) || partner_reset);
   assign finish    = state == LINK_TRAIN && seen && (!fresh || loaded)
                   && (partner_ready || word_seen || word_other);
@@ -133,10 +137,22 @@ module ck_link_train
             end
           end
           LINK_UP: begin
-            if (retrain) begin
+            if (lp_enter) begin
+              state <= LINK_LOW;
+              seen  <= 1'b0;
+            end else if (retrain) begin
               state         <= LINK_TRAIN;
               seen          <= 1'b0;
               good_count    <= partner_reset ? TRAIN_CNT_W'(1) : '0;
+              bad_count     <= '0;
+              partner_ready <= 1'b0;
+            end
+          end
+          LINK_LOW: begin
+            if (lp_exit) begin
+              state         <= LINK_TRAIN;
+              seen          <= 1'b0;
+              good_count    <= '0;
               bad_count     <= '0;
               partner_ready <= 1'b0;
             end

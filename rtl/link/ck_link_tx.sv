@@ -15,6 +15,18 @@ module ck_link_tx
     input  logic           partner_reset,    // aligned with the ACK and NAK inputs
     input  logic           enter_up,
     input  logic           carrier_request,
+    // LOW POWER
+    input  logic           lp_send,          // LP word waiting to be sent
+    input  ck_ctl_e        lp_ctl,
+    input  ck_seq_t        lp_arg,
+    output logic           lp_sent,
+    input  logic           hold,             // take no flit
+    input  logic           quiet,            // choose no word
+    input  logic           lp_req,
+    input  logic           ram_sleep,
+    output logic           idle,             // everything acknowledged, no replay, no packet open
+    output logic           empty,            // no word chosen or leaving
+    output logic           region_due,       // ACK or credit change not yet sent
     // RECEIVER
     input  logic           ack_in_valid,
     input  ck_seq_t        ack_in,
@@ -95,23 +107,23 @@ module ck_link_tx
   assign start_seq    = nak_valid ? nak_in : acked;
 
   // CARRIER DUE
-  ck_slot_e                         slot_kind;
-  ck_ctl_e                          slot_ctl;
-  ck_seq_t                          slot_arg;
-  logic                             slot_head;
-  ck_seq_t                          sent_ack;
-  ck_credit_cnt_t                   sent_credit;
-  logic                             carrier_flag;
-  logic           [            1:0] due_age;
-  logic                             stamp_now;
-  logic                             due;
-  logic           [KEEPALIVE_W-1:0] idle_count;
-  logic                             keepalive;
-  logic                             force_carrier;
+  ck_slot_e                           slot_kind;
+  ck_ctl_e                            slot_ctl;
+  ck_seq_t                            slot_arg;
+  logic                               slot_head;
+  ck_seq_t                            sent_ack;
+  ck_credit_cnt_t                     sent_credit;
+  logic                               carrier_flag;
+  logic           [CARRIER_AGE_W-1:0] due_age;
+  logic                               stamp_now;
+  logic                               due;
+  logic           [  KEEPALIVE_W-1:0] idle_count;
+  logic                               keepalive;
+  logic                               force_carrier;
 
   assign stamp_now = slot_kind == SLOT_CTRL || (slot_kind != SLOT_NONE && slot_head);
   assign due = !stamp_now && (ack_value != sent_ack || credit_count != sent_credit || carrier_flag);
-  assign force_carrier = due && due_age >= 2'(CARRIER_FORCE);
+  assign force_carrier = due && due_age >= CARRIER_AGE_W'(CARRIER_FORCE);
 
   // SCHEDULE
   // The slot chosen in one cycle is built and registered into phy_tx in the next.
@@ -126,11 +138,12 @@ module ck_link_tx
   ck_ctl_e  ctl_next;
   ck_seq_t  arg_next;
 
-  assign urgent    = marker_pending || nak_request || force_carrier;
-  assign ready_new = link_up && !enter_up && !discard && !urgent && !replay_active && !full;
-  assign tx_ready  = ready_new || (discard && in_packet);
-  assign accept    = ready_new && tx_valid;
-  assign take      = tx_valid && tx_ready;
+  assign urgent = marker_pending || nak_request || lp_send || force_carrier;
+  assign ready_new = link_up && !enter_up && !discard && !urgent && !replay_active && !full
+                  && !hold && !quiet;
+  assign tx_ready = ready_new || (discard && in_packet);
+  assign accept = ready_new && tx_valid;
+  assign take = tx_valid && tx_ready;
 
   always_comb begin
     slot_next = SLOT_NONE;
@@ -144,6 +157,8 @@ module ck_link_tx
         arg_next[TRAIN_SEEN_BIT] = seen;
         arg_next[TRAIN_ECHO_BIT] = echo;
       end
+    end else if (quiet) begin
+      slot_next = SLOT_NONE;
     end else if (urgent) begin
       slot_next = SLOT_CTRL;
       if (marker_pending) begin
@@ -151,17 +166,19 @@ module ck_link_tx
         arg_next = marker_seq;
       end else if (nak_request) begin
         ctl_next = CTL_NAK;
+      end else if (lp_send) begin
+        ctl_next = lp_ctl;
+        arg_next = lp_arg;
       end
     end else if (replay_active) begin
       slot_next = SLOT_REPLAY;
     end else if (accept) begin
       slot_next = SLOT_NEW;
-    end else if (due) begin
-      slot_next = SLOT_CTRL;
     end
   end
 
-  assign nak_sent = link_up && urgent && !marker_pending && nak_request;
+  assign nak_sent = link_up && !quiet && !marker_pending && nak_request;
+  assign lp_sent  = link_up && !quiet && !marker_pending && !nak_request && lp_send;
 
   always_comb begin
     in_packet_next = in_packet;
@@ -194,7 +211,7 @@ module ck_link_tx
       .WIDTH(FLIT_W)
   ) u_replay_ram (
       .clk   (clk),
-      .sleep (1'b0),
+      .sleep (ram_sleep),
       .enable(ram_enable),
       .write (accept),
       .addr  (ram_addr),
@@ -363,10 +380,14 @@ module ck_link_tx
     phy_word.side <= data_term ^ seq_term(word_seq) ^ KIND_TERMS[word_kind];
   end
 
-  // NO LOW-POWER REQUESTS
   assign phy_tx.valid  = phy_valid;
   assign phy_tx.word   = phy_word;
-  assign phy_tx.lp_req = 1'b0;
+  assign phy_tx.lp_req = lp_req;
+
+  // POWER STATUS
+  assign idle          = unacked == '0 && !replaying && !marker_pending && !in_packet && !discard;
+  assign empty         = slot_kind == SLOT_NONE && !phy_valid;
+  assign region_due    = ack_value != sent_ack || credit_count != sent_credit;
 
   if (CFG.replay_depth != REPLAY_DEPTH) begin : g_depth_check
     $error("ck_link_tx: replay depth is fixed at %0d", REPLAY_DEPTH);
@@ -425,7 +446,12 @@ module ck_link_tx
   a_phy_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(phy_valid));
   a_carrier_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) link_up && force_carrier |=> stamp_now);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    link_up && force_carrier && !quiet |=> stamp_now);
+  a_sleep_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_sleep |-> unacked == '0 && !ram_enable);
+  a_quiet_before_low :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_req && !link_train |-> !phy_valid);
   a_marker_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_next == SLOT_REPLAY |-> !marker_pending);

@@ -1,0 +1,2 @@
+-f rtl/ck_icn.f
+dv/link_unit/ck_pwr_tb.sv
