@@ -22,6 +22,10 @@ module ck_inject_tb;
   int unsigned                         error_percent;
   int unsigned                         send_resp_percent;
   int unsigned                         num_msgs;
+  int unsigned                         timeout_cycles;
+  bit                                  adaptive;
+  int unsigned                         eager_max;
+  bit                                  all_windows_full;  // every connection gets window 16
 
   // DUT
   logic                                clk;
@@ -48,6 +52,7 @@ module ck_inject_tb;
   logic                                scpl_ready;
   ck_cpl_t                             scpl;
   ck_inject_evt_t                      evt;
+  logic                                idle;
 
   ck_inject #(
       .CFG(CFG)
@@ -75,7 +80,8 @@ module ck_inject_tb;
       .scpl_valid     (scpl_valid),
       .scpl_ready     (scpl_ready),
       .scpl           (scpl),
-      .evt            (evt)
+      .evt            (evt),
+      .idle           (idle)
   );
 
   initial clk = 1'b0;
@@ -125,8 +131,25 @@ module ck_inject_tb;
     bit               fate_set;
     ck_status_e       fate;
     bit               completed;
-    bit               answered;     // answer shown on rx_resp
-    bit               counted;      // held in the window count
+    bit               answered;          // answer shown on rx_resp
+    bit               counted;           // held in the window count
+    // rendezvous
+    bit               rdv;               // longer than EAGER_MAX with adaptive mode on
+    bit               force_nack;
+    bit               fixed;             // fate set by the scenario, not drawn
+    bit               force_drop;        // RTS lost, any CTS comes after cts_extra
+    int unsigned      cts_extra;
+    bit               rts_seen;
+    int unsigned      xfer;
+    bit               cts_sent;          // CTS shown on rx_resp
+    bit               cts_live;          // CTS shown while the transfer waited for it
+    bit               closed;            // answered, timed out or reset before any CTS
+    int               tracker;
+    longint unsigned  data_first_cycle;
+    int unsigned      data_next;         // offset of the next DATA packet
+    bit               reset_cut;         // connection reset after the CTS, DATA left to send
+    int unsigned      data_after_reset;
+    longint unsigned  done_cycle;
   } msg_t;
 
   msg_t msgs[$];
@@ -145,6 +168,29 @@ module ck_inject_tb;
   int unsigned completions;
   int unsigned status_count[8];
   int unsigned expected_completions;
+  int unsigned live_msgs;  // first header seen, completion not yet taken
+  int xfer_owner[CFG.xfer_entries];
+  int tracker_owner[256];
+  int unsigned next_tracker;
+  int unsigned rts_seen;
+  int unsigned data_seen;
+  int last_payload_host;  // host port of the last header with payload
+  int last_data_msg;
+  bit check_interleave;
+  longint unsigned interleave_from;
+  int unsigned data_vc_count[2];
+  bit cts_hold;
+  bit cts_reverse;
+  int unsigned cts_drop_expect;
+  int unsigned cts_drop_seen;
+
+  function automatic void clear_transfers();
+    foreach (xfer_owner[i]) xfer_owner[i] = -1;
+    foreach (tracker_owner[i]) tracker_owner[i] = -1;
+    live_msgs = 0;
+    last_payload_host = -1;
+    last_data_msg = -1;
+  endfunction
 
   function automatic int unsigned conn_of_remote(input int unsigned remote);
     for (int c = 0; c < CONNS_USED; c++) if (int'(sconn[c].remote_conn) == int'(remote)) return c;
@@ -171,6 +217,8 @@ module ck_inject_tb;
     m.length = length;
     m.tag = 16'($urandom);
     m.bad = cmd_is_bad(m);
+    m.rdv = !m.bad && adaptive && length > eager_max;
+    m.tracker = -1;
     msgs.push_back(m);
     pending_cmds[qid].push_back(m.id);
     expected_completions++;
@@ -299,6 +347,31 @@ module ck_inject_tb;
     answers.push_back(a);
   endfunction
 
+  // The receiver's tracker index is drawn here, one per transfer.
+  function automatic void schedule_cts(input int unsigned id, input int unsigned extra);
+    answer_t a;
+    int unsigned t;
+    for (int k = 0; k < 256; k++) begin
+      t = (next_tracker + k) % 256;
+      if (tracker_owner[t] == -1) break;
+    end
+    if (tracker_owner[t] != -1) fail("testbench out of tracker indices");
+    next_tracker = t + 1 + $urandom % 3;
+    tracker_owner[t] = id;
+    msgs[id].tracker = t;
+    a.due = cycle + 1 + extra + ($urandom % (resp_delay_max + 1));
+    a.id = id;
+    a.resp = '0;
+    a.resp.ptype = PT_CTS;
+    a.resp.conn = CONN_W'(msgs[id].conn);
+    a.resp.gen = msgs[id].gen;
+    a.resp.seq = MSG_SEQ_W'(msgs[id].seq);
+    a.resp.tracker = TRACKER_W'(t);
+    a.resp.xfer = XFER_W'(msgs[id].xfer);
+    if (cts_reverse) answers.push_front(a);
+    else answers.push_back(a);
+  endfunction
+
   always @(negedge clk) begin
     rx_resp_valid <= 1'b0;
     rx_resp <= '0;
@@ -307,15 +380,25 @@ module ck_inject_tb;
       c = answers[i].resp.conn;
       // Answers of a connection are held back around its reset, so each lands clearly before or after.
       if (answers[i].due <= cycle && !(conn_was_reset[c] && cycle + 3 >= reset_cycle[c]
-                                       && cycle <= reset_cycle[c] + 3)) begin
+                                       && cycle <= reset_cycle[c] + 3)
+          && !(cts_hold && answers[i].resp.ptype == PT_CTS)) begin
         int unsigned id;
         id = answers[i].id;
         rx_resp_valid <= 1'b1;
         rx_resp <= answers[i].resp;
-        msgs[id].answered = 1;
-        if (msgs[id].counted) begin
-          msgs[id].counted = 0;
-          outstanding[c]--;
+        if (answers[i].resp.ptype == PT_CTS) begin
+          bit accepted;
+          accepted = !msgs[id].closed && !msgs[id].answered && !msgs[id].cts_live;
+          if (!accepted) cts_drop_expect++;
+          msgs[id].cts_sent = 1;
+          msgs[id].cts_live = msgs[id].cts_live || accepted;
+        end else begin
+          msgs[id].answered = 1;
+          if (msgs[id].rdv && !msgs[id].cts_live) msgs[id].closed = 1;
+          if (msgs[id].counted) begin
+            msgs[id].counted = 0;
+            outstanding[c]--;
+          end
         end
         answers.delete(i);
         break;
@@ -347,18 +430,18 @@ module ck_inject_tb;
     logic    host;
     hdr  = ck_hdr_t'(flit.data[191:0]);
     host = ck_pair_host(route_cfg.here, hdr.route.dst);
-    la   = ck_route_la(route_cfg, route_cfg.here, hdr.route.dst, host);
+    if (hdr.route.ptype == PT_DATA) host = 1'(h);
+    la = ck_route_la(route_cfg, route_cfg.here, hdr.route.dst, host);
     if (flit.data[255:192] != '0) fail("link region not zero");
     if (hdr.route.src != route_cfg.here) fail("header source");
     if (hdr.route.dst_host != host || h != int'(host))
-      fail("host port does not follow the pair rule");
+      fail("host port does not follow the pair rule, or DATA addressed to another port");
     if (hdr.route.la_port != la.port || hdr.route.la_prod != la.prod) fail("lookahead route");
     held[h][flit.vc]++;
     if (held[h][flit.vc] > 10) fail("host input VC over its credits");
 
     if (ck_ptype_class(hdr.route.ptype) == CLASS_RSP) begin
       ck_resp_t r;
-      if (flit.vc != ck_vc(CLASS_RSP, KIND_D0)) fail("response VC");
       if (!flit.tail || hdr.route.len != 0) fail("response not header only");
       if (resp_expect.size() == 0) begin
         fail("unexpected response packet");
@@ -366,8 +449,17 @@ module ck_inject_tb;
       end
       r = resp_expect.pop_front();
       if (hdr.route.ptype != r.ptype || hdr.route.dst != r.dst || hdr.conn != r.conn
-          || hdr.gen != r.gen || hdr.seq != r.seq || hdr.msg.ack.status != r.status) begin
+          || hdr.gen != r.gen || hdr.seq != r.seq) begin
         fail("response fields");
+      end
+      if (r.ptype == PT_CTS) begin
+        if (flit.vc != ck_vc(CLASS_RSP, KIND_A0)) fail("CTS VC");
+        if (!hdr.route.adaptive) fail("CTS not marked adaptive");
+        if (hdr.msg.cts.tracker != r.tracker || hdr.msg.cts.xfer != r.xfer) fail("CTS fields");
+      end else begin
+        if (flit.vc != ck_vc(CLASS_RSP, KIND_D0)) fail("response VC");
+        if (hdr.route.adaptive) fail("ACK or NACK marked adaptive");
+        if (hdr.msg.ack.status != r.status) fail("response status");
       end
       packets_seen++;
       release_due[h].push_back(cycle + 1 + ($urandom % (credit_delay_max + 1)));
@@ -375,89 +467,213 @@ module ck_inject_tb;
       return;
     end
 
-    if (flit.vc != ck_vc(CLASS_REQ, KIND_D0)) fail("request VC");
-    if (hdr.route.adaptive) fail("eager packet marked adaptive");
+    if (hdr.route.ptype == PT_EAGER_FIRST || hdr.route.ptype == PT_RTS) begin
+      int unsigned id;
+      id = hdr.msg.first.imm;
+      if (id >= msgs.size() || msgs[id].bad || msgs[id].first_seen) begin
+        fail("first packet of no pending message");
+        return;
+      end
+      if (hdr.route.ptype == PT_RTS) check_rts(h, flit, hdr, id);
+      else check_eager_first(h, flit, hdr, id);
+    end else if (hdr.route.ptype == PT_EAGER_NEXT) begin
+      check_eager_next(h, flit, hdr);
+    end else if (hdr.route.ptype == PT_DATA) begin
+      check_data(h, flit, hdr);
+    end else begin
+      fail("unexpected packet type");
+    end
+  endfunction
+
+  // Sequence, connection and window checks shared by EAGER_FIRST and RTS.
+  function automatic void first_of_message(input ck_hdr_t hdr, input int unsigned id);
+    int unsigned c;
+    c = msgs[id].conn;
+    msgs[id].first_seen = 1;
+    msgs[id].gen = hdr.gen;
+    if (hdr.gen != seq_gen[c]) begin
+      seq_gen[c]  = hdr.gen;
+      next_seq[c] = 0;
+    end
+    msgs[id].seq = next_seq[c];
+    if (hdr.seq != MSG_SEQ_W'(next_seq[c]))
+      fail($sformatf("seq %0d, expected %0d", hdr.seq, next_seq[c]));
+    next_seq[c]++;
+    conn_order[c].push_back(id);
+    if (hdr.conn != sconn[c].remote_conn) fail("remote connection");
+    if (hdr.gen != sconn[c].gen && !(conn_was_reset[c] && hdr.gen == old_gen[c]))
+      fail("generation");
+    if (conn_was_reset[c] && hdr.gen == old_gen[c]) begin
+      // Issued before its connection was reset, so it is already closed as timed out.
+      msgs[id].fate_set = 1;
+      msgs[id].fate = ST_TIMEOUT;
+      msgs[id].closed = 1;
+    end else begin
+      msgs[id].counted = 1;
+      outstanding[c]++;
+      if (drop_percent == 0 && outstanding[c] > sconn[c].window) fail("window exceeded");
+    end
+    live_msgs++;
+    // One finished message may wait in the completion port's register after freeing its entry.
+    if (live_msgs > CFG.xfer_entries + int'(scpl_valid))
+      fail("more messages issued than message entries");
+    if (hdr.route.dst != sconn[c].dst) fail("destination");
+    if (hdr.msg.first.addr != ADDR_W'(msgs[id].remote_addr)) fail("remote address");
+    if (hdr.msg.first.total != MSG_LEN_W'(msgs[id].length)) fail("total length");
+  endfunction
+
+  function automatic void start_packet(input int h, input ck_flit_t flit, input ck_hdr_t hdr,
+                                       input int unsigned id, input int unsigned offset);
+    int unsigned left;
     port_pkt[h].active = 1;
     port_pkt[h].hdr = hdr;
     port_pkt[h].vc = flit.vc;
     port_pkt[h].flits = 0;
     port_pkt[h].last_cycle = cycle;
-    if (hdr.route.ptype == PT_EAGER_FIRST) begin
-      int unsigned id;
-      int unsigned c;
-      id = hdr.msg.first.imm;
-      if (id >= msgs.size() || msgs[id].bad || msgs[id].first_seen) begin
-        fail("first packet of no pending message");
-        port_pkt[h].active = 0;
-        return;
+    port_pkt[h].msg = id;
+    port_pkt[h].offset = offset;
+    left = msgs[id].length - offset;
+    if (hdr.route.len != LEN_W'(left >= 256 ? 8 : (left + 31) / 32)) fail("packet length");
+    if (flit.tail) fail("tail on a header with payload");
+    last_payload_host = h;
+  endfunction
+
+  function automatic void check_eager_first(input int h, input ck_flit_t flit, input ck_hdr_t hdr,
+                                            input int unsigned id);
+    if (flit.vc != ck_vc(CLASS_REQ, KIND_D0)) fail("request VC");
+    if (hdr.route.adaptive) fail("eager packet marked adaptive");
+    if (msgs[id].rdv) fail("eager packet of a rendezvous message");
+    if (hdr.msg.first.xfer != 0 || hdr.msg.first.rsvd != 0) fail("EAGER_FIRST reserved bits");
+    first_of_message(hdr, id);
+    start_packet(h, flit, hdr, id, 0);
+    if (msgs[id].fixed) return;
+    if (!msgs[id].fate_set && chance(nack_percent)) begin
+      msgs[id].fate_set = 1;
+      msgs[id].fate = ST_NACK;
+      schedule(id, PT_NACK, ST_NACK);
+    end else if (!msgs[id].fate_set && chance(drop_percent)) begin
+      msgs[id].fate_set = 1;
+      msgs[id].fate = ST_TIMEOUT;
+      // Some lost messages are answered long after their timeout, and the answer must be dropped.
+      if (chance(50)) schedule(id, PT_ACK, ST_OK, 2 * ni_cfg.msg_timeout + 200);
+    end
+  endfunction
+
+  function automatic void check_eager_next(input int h, input ck_flit_t flit, input ck_hdr_t hdr);
+    int unsigned c;
+    int unsigned id;
+    if (flit.vc != ck_vc(CLASS_REQ, KIND_D0)) fail("request VC");
+    if (hdr.route.adaptive) fail("eager packet marked adaptive");
+    c  = conn_of_remote(hdr.conn);
+    id = 0;
+    if (c < CONNS_USED) begin
+      foreach (conn_order[c][i]) begin
+        if (msgs[conn_order[c][i]].seq == hdr.seq) id = conn_order[c][i];
       end
-      c = msgs[id].conn;
-      msgs[id].first_seen = 1;
-      msgs[id].gen = hdr.gen;
-      if (hdr.gen != seq_gen[c]) begin
-        seq_gen[c]  = hdr.gen;
-        next_seq[c] = 0;
-      end
-      msgs[id].seq = next_seq[c];
-      if (hdr.seq != MSG_SEQ_W'(next_seq[c]))
-        fail($sformatf("seq %0d, expected %0d", hdr.seq, next_seq[c]));
-      next_seq[c]++;
-      conn_order[c].push_back(id);
-      if (hdr.conn != sconn[c].remote_conn) fail("remote connection");
-      if (hdr.gen != sconn[c].gen && !(conn_was_reset[c] && hdr.gen == old_gen[c]))
-        fail("generation");
-      if (conn_was_reset[c] && hdr.gen == old_gen[c]) begin
-        // Issued before its connection was reset, so it is already closed as timed out.
-        msgs[id].fate_set = 1;
-        msgs[id].fate = ST_TIMEOUT;
-      end else begin
-        msgs[id].counted = 1;
-        outstanding[c]++;
-        if (drop_percent == 0 && outstanding[c] > sconn[c].window) fail("window exceeded");
-      end
-      if (hdr.route.dst != sconn[c].dst) fail("destination");
-      if (hdr.msg.first.addr != ADDR_W'(msgs[id].remote_addr)) fail("remote address");
-      if (hdr.msg.first.total != MSG_LEN_W'(msgs[id].length)) fail("total length");
-      port_pkt[h].msg = id;
-      port_pkt[h].offset = 0;
-      if (!msgs[id].fate_set && chance(nack_percent)) begin
-        msgs[id].fate_set = 1;
-        msgs[id].fate = ST_NACK;
-        schedule(id, PT_NACK, ST_NACK);
-      end else if (!msgs[id].fate_set && chance(drop_percent)) begin
-        msgs[id].fate_set = 1;
-        msgs[id].fate = ST_TIMEOUT;
-        // Some lost messages are answered long after their timeout, and the answer must be dropped.
-        if (chance(50)) schedule(id, PT_ACK, ST_OK, 2 * ni_cfg.msg_timeout + 200);
-      end
-    end else if (hdr.route.ptype == PT_EAGER_NEXT) begin
-      int unsigned c;
-      int unsigned id;
-      c  = conn_of_remote(hdr.conn);
-      id = 0;
-      if (c < CONNS_USED) begin
-        foreach (conn_order[c][i]) begin
-          if (msgs[conn_order[c][i]].seq == hdr.seq) id = conn_order[c][i];
-        end
-      end
-      if (c >= CONNS_USED || msgs[id].seq != hdr.seq || !msgs[id].first_seen) begin
-        fail("next packet of no message");
-        port_pkt[h].active = 0;
-        return;
-      end
-      port_pkt[h].msg = id;
-      port_pkt[h].offset = hdr.msg.data.offset;
-      if (hdr.msg.data.offset != msgs[id].bytes_seen) fail("packet offset out of order");
+    end
+    if (c >= CONNS_USED || msgs[id].seq != hdr.seq || !msgs[id].first_seen || msgs[id].rdv) begin
+      fail("next packet of no message");
+      return;
+    end
+    if (hdr.msg.data.offset != msgs[id].bytes_seen) fail("packet offset out of order");
+    start_packet(h, flit, hdr, id, hdr.msg.data.offset);
+  endfunction
+
+  // The RTS is header only, on the ordered request VC of the pair's host port.
+  function automatic void check_rts(input int h, input ck_flit_t flit, input ck_hdr_t hdr,
+                                    input int unsigned id);
+    int unsigned xfer;
+    if (!msgs[id].rdv) fail("RTS of a message that should go eager");
+    if (flit.vc != ck_vc(CLASS_REQ, KIND_D0)) fail("RTS VC");
+    if (hdr.route.adaptive) fail("RTS marked adaptive");
+    if (!flit.tail || hdr.route.len != 0) fail("RTS not header only");
+    if (hdr.msg.first.rsvd != 0) fail("RTS reserved bits");
+    first_of_message(hdr, id);
+    xfer = hdr.msg.first.xfer;
+    if (xfer >= CFG.xfer_entries) fail($sformatf("RTS transfer index %0d out of range", xfer));
+    else if (xfer_owner[xfer] != -1)
+      fail($sformatf("RTS transfer index %0d still held by message %0d", xfer, xfer_owner[xfer]));
+    else xfer_owner[xfer] = id;
+    msgs[id].rts_seen = 1;
+    msgs[id].xfer = xfer;
+    rts_seen++;
+    packets_seen++;
+    release_due[h].push_back(cycle + 1 + ($urandom % (credit_delay_max + 1)));
+    release_vc[h].push_back(flit.vc);
+    if (msgs[id].fate_set) return;
+    if (msgs[id].force_drop) begin
+      msgs[id].fate_set = 1;
+      msgs[id].fate = ST_TIMEOUT;
+      msgs[id].closed = 1;
+      if (msgs[id].cts_extra != 0) schedule_cts(id, msgs[id].cts_extra);
+    end else if (msgs[id].force_nack || (!msgs[id].fixed && chance(nack_percent))) begin
+      msgs[id].fate_set = 1;
+      msgs[id].fate = ST_NACK;
+      msgs[id].closed = 1;
+      schedule(id, PT_NACK, ST_NACK);
+    end else if (!msgs[id].fixed && chance(drop_percent)) begin
+      msgs[id].fate_set = 1;
+      msgs[id].fate = ST_TIMEOUT;
+      msgs[id].closed = 1;
+      // A CTS that comes after the timeout must be dropped, so no DATA may follow it.
+      if (chance(50)) schedule_cts(id, 2 * ni_cfg.msg_timeout + 200);
     end else begin
-      fail("unexpected packet type");
+      schedule_cts(id, msgs[id].cts_extra);
     end
-    begin
-      int unsigned id;
-      int unsigned left;
-      id   = port_pkt[h].msg;
-      left = msgs[id].length - port_pkt[h].offset;
-      if (hdr.route.len != LEN_W'(left >= 256 ? 8 : (left + 31) / 32)) fail("packet length");
+  endfunction
+
+  // DATA: adaptive request VC, host port other than the payload packet before it, tracker and
+  // offset of a transfer whose CTS was accepted.
+  function automatic void check_data(input int h, input ck_flit_t flit, input ck_hdr_t hdr);
+    int id;
+    int unsigned c;
+    if (flit.vc != ck_vc(CLASS_REQ, KIND_A0) && flit.vc != ck_vc(CLASS_REQ, KIND_A1))
+      fail("DATA VC");
+    data_vc_count[flit.vc==ck_vc(CLASS_REQ, KIND_A1)]++;
+    if (!hdr.route.adaptive) fail("DATA not marked adaptive");
+    if (last_payload_host == h) fail("DATA on the host port of the payload packet before it");
+    if (hdr.msg.data.rsvd != 0) fail("DATA reserved bits");
+    id = tracker_owner[hdr.msg.data.tracker];
+    if (id < 0) begin
+      fail($sformatf("DATA for tracker %0d, which no transfer holds", hdr.msg.data.tracker));
+      return;
     end
+    c = msgs[id].conn;
+    if (!msgs[id].cts_live) fail($sformatf("DATA of message %0d without an accepted CTS", id));
+    if (hdr.route.dst != sconn[c].dst) fail("DATA destination");
+    if (hdr.conn != sconn[c].remote_conn || hdr.gen != msgs[id].gen
+        || hdr.seq != MSG_SEQ_W'(msgs[id].seq)) begin
+      fail("DATA connection, generation or sequence");
+    end
+    // The previous DATA packet of the message may still be streaming on the other port.
+    if (hdr.msg.data.offset != msgs[id].data_next)
+      fail($sformatf(
+           "DATA offset %0d of message %0d, expected %0d",
+           hdr.msg.data.offset,
+           id,
+           msgs[id].data_next
+           ));
+    msgs[id].data_next = hdr.msg.data.offset + 256;
+    if (msgs[id].completed) fail($sformatf("DATA of message %0d after its completion", id));
+    // Only packets queued before the reset may follow it: 8 in the packet queue.
+    if (msgs[id].reset_cut) begin
+      msgs[id].data_after_reset++;
+      if (msgs[id].data_after_reset > 8)
+        fail($sformatf("DATA packet %0d of message %0d after its connection reset",
+                       msgs[id].data_after_reset, id));
+    end
+    if (msgs[id].data_first_cycle == 0) msgs[id].data_first_cycle = cycle;
+    if (check_interleave) begin
+      int unsigned open;
+      open = 0;
+      foreach (msgs[i]) if (msgs[i].cts_live && msgs[i].data_next < msgs[i].length) open++;
+      if (open >= 2 && id == last_data_msg && cycle > interleave_from)
+        fail($sformatf("message %0d sends two DATA packets in a row while %0d are cleared", id, open
+             ));
+    end
+    last_data_msg = id;
+    data_seen++;
+    start_packet(h, flit, hdr, id, hdr.msg.data.offset);
   endfunction
 
   function automatic void check_payload(input int h, input ck_flit_t flit);
@@ -541,7 +757,13 @@ module ck_inject_tb;
       if (rst_n && resp_to_send != 0 && chance(send_resp_percent)) begin
         ck_resp_t r;
         r = '0;
-        r.ptype = chance(50) ? PT_ACK : PT_NACK;
+        case ($urandom % 3)
+          0: r.ptype = PT_ACK;
+          1: r.ptype = PT_NACK;
+          default: r.ptype = PT_CTS;
+        endcase
+        r.tracker = TRACKER_W'($urandom);
+        r.xfer = XFER_W'($urandom);
         r.dst = '{x: 5'($urandom % 4), y: 5'($urandom % 4), z: 5'($urandom % 2)};
         r.conn = CONN_W'($urandom);
         r.gen = GEN_W'($urandom);
@@ -598,6 +820,22 @@ module ck_inject_tb;
             msgs[id].counted = 0;
             outstanding[c]--;
           end
+          if (msgs[id].rdv && msgs[id].cts_live && msgs[id].bytes_seen != msgs[id].length
+              && !msgs[id].reset_cut) begin
+            fail($sformatf("completion of message %0d before its last DATA packet", id));
+          end
+          for (int h = 0; h < NUM_HOSTS; h++) begin
+            if (port_pkt[h].active && port_pkt[h].msg == id)
+              fail($sformatf("completion of message %0d inside one of its packets", id));
+          end
+          msgs[id].done_cycle = cycle;
+          if (msgs[id].rdv && !msgs[id].rts_seen) fail("rendezvous completion without an RTS");
+          if (msgs[id].rdv && msgs[id].xfer < CFG.xfer_entries
+              && xfer_owner[msgs[id].xfer] == int'(id)) begin
+            xfer_owner[msgs[id].xfer] = -1;
+          end
+          if (msgs[id].tracker >= 0) tracker_owner[msgs[id].tracker] = -1;
+          if (live_msgs != 0) live_msgs--;
           msgs[id].completed = 1;
         end
       end
@@ -629,10 +867,28 @@ module ck_inject_tb;
           msgs[i].fate_set = 1;
           msgs[i].fate = ST_TIMEOUT;
           msgs[i].counted = 0;
+          msgs[i].closed = 1;
+          msgs[i].reset_cut = msgs[i].rdv && msgs[i].cts_live
+              && msgs[i].data_next < msgs[i].length;
           flushed++;
         end
       end
       $display("%0d connection %0d reset, %0d messages closed", cycle, c, flushed);
+    end
+  end
+
+  // IDLE
+  // The unit may not claim to be idle in a cycle in which it offers or owes anything. Checked
+  // between edges, once the state taken at the last edge shows in idle.
+  longint unsigned idle_cycles;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (idle && (inj_valid != '0 || axi_req.ar_valid || scpl_valid || bursts.size() != 0))
+        fail("idle while a flit, a read or a completion is offered or a read is outstanding");
+      if (idle && (port_pkt[0].active || port_pkt[1].active)) fail("idle inside a packet");
+      if (idle && resp_expect.size() != 0) fail("idle while holding a response to send");
+      if (idle) idle_cycles++;
     end
   end
 
@@ -663,6 +919,7 @@ module ck_inject_tb;
     end
     completions = 0;
     expected_completions = 0;
+    clear_transfers();
     repeat (4) begin
       @(posedge clk);
       if (cmd_rsp.ready || axi_req.ar_valid || inj_valid != '0 || resp_ready || scpl_valid) begin
@@ -679,9 +936,10 @@ module ck_inject_tb;
     route_cfg.here = '{x: 5'd1, y: 5'd2, z: 5'd1};
     route_cfg.ring = {6'd2, 6'd4, 6'd4};
     route_cfg.dateline = {5'd1, 5'd3, 5'd3};
+    route_cfg.adaptive_en = adaptive;
     ni_cfg = '0;
-    ni_cfg.eager_max = 21'd4096;
-    ni_cfg.msg_timeout = drop_percent != 0 ? 24'd3000 : 24'd0;
+    ni_cfg.eager_max = MSG_LEN_W'(eager_max);
+    ni_cfg.msg_timeout = 24'(timeout_cycles);
     sconn = '0;
     for (int c = 0; c < CONNS_USED; c++) begin
       seq_gen[c] = GEN_W'(c ^ 5);
@@ -689,6 +947,7 @@ module ck_inject_tb;
       sconn[c].dst = '{x: 5'(c % 4), y: 5'((c / 2) % 4), z: 5'((c / 4) % 2)};
       sconn[c].remote_conn = CONN_W'(c + 20);
       sconn[c].window = 5'(c == 0 ? 1 : (c == 1 ? 16 : 2 + c));
+      if (all_windows_full) sconn[c].window = 5'd16;
       sconn[c].gen = GEN_W'(c ^ 5);
     end
   endtask
@@ -739,6 +998,187 @@ module ck_inject_tb;
     end
   endtask
 
+  // RENDEZVOUS SCENARIOS
+  // Lengths around EAGER_MAX (1024), a read error inside DATA, split bursts at 4 KB and a long
+  // transfer, on connections of both host parities.
+  task automatic rdv_directed();
+    int unsigned lengths[] = '{1024, 1025, 4096, 9000, 300, 65536, 2048, 1100};
+    foreach (lengths[i]) begin
+      add_msg(i % 4, i % (CONNS_USED - 1), 64'h1_0000 + 64'h2_0000 * i + 64'h0fe0 * (i % 2),
+              64'h8000_0000 + 64'h4_0000 * i, lengths[i]);
+    end
+    error_line[64'h30_0000+1024+64] = 1;
+    add_msg(1, 3, 64'h30_0000, 64'h9100_0000, 5000);
+  endtask
+
+  // Six transfers whose CTS come back in reverse order once all six RTS are out.
+  task automatic rdv_order();
+    cts_hold = 1;
+    cts_reverse = 1;
+    for (int i = 0; i < 6; i++) begin
+      add_msg(i % 4, 1 + i, 64'h40_0000 + 64'h10_0000 * i, 64'hC000_0000 + 64'h10_0000 * i,
+              8192 + 256 * i);
+    end
+    while (rts_seen < 6) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (data_seen != 0) fail("DATA before any CTS");
+    interleave_from = cycle + 400;
+    check_interleave = 1;
+    cts_hold = 0;
+  endtask
+
+  // A refused RTS completes with NACK and the connection goes on. Connection 0 has window 1.
+  task automatic rdv_nack();
+    int unsigned first;
+    first = msgs.size();
+    add_msg(0, 0, 64'h50_0000, 64'hD000_0000, 2048);
+    add_msg(0, 0, 64'h51_0000, 64'hD010_0000, 2048);
+    add_msg(0, 0, 64'h52_0000, 64'hD020_0000, 200);
+    add_msg(0, 0, 64'h53_0000, 64'hD030_0000, 4096);
+    add_msg(0, 0, 64'h54_0000, 64'hD040_0000, 1500);
+    for (int i = 0; i < 5; i++) msgs[first+i].fixed = 1;
+    msgs[first].force_nack   = 1;
+    msgs[first+3].force_nack = 1;
+    // More refused transfers than entries, so every NACK must free its entry.
+    for (int i = 0; i < 150; i++) begin
+      int unsigned conn;
+      conn = 1 + $urandom % (CONNS_USED - 2);
+      add_msg($urandom % 4, conn, 64'h60_0000 + 64'h1_0000 * i, 64'hE000_0000 + 64'h1_0000 * i,
+              300 + $urandom % 1500);
+    end
+  endtask
+
+  // With every CTS held back, issue stops when the 64 entries are taken.
+  task automatic rdv_full();
+    cts_hold = 1;
+    for (int i = 0; i < 100; i++) begin
+      add_msg(i % 4, i % (CONNS_USED - 1), 64'h80_0000 + 64'h1000 * i, 64'hF000_0000 + 64'h1000 * i,
+              512);
+    end
+    while (rts_seen < CFG.xfer_entries && cycle < 20000) @(posedge clk);
+    repeat (500) @(posedge clk);
+    $display("%0d RTS out with every CTS held back", rts_seen);
+    if (rts_seen != CFG.xfer_entries)
+      fail($sformatf("%0d RTS out, expected one per message entry (%0d)", rts_seen, CFG.xfer_entries
+           ));
+    if (data_seen != 0) fail("DATA before any CTS");
+    cts_hold = 0;
+  endtask
+
+  // A CTS that arrives after its transfer timed out is dropped, also while the timed-out message
+  // still waits behind an earlier message of its connection, and also after it has completed.
+  task automatic rdv_late();
+    int unsigned first;
+    first = msgs.size();
+    add_msg(0, 1, 64'h70_0000, 64'hD100_0000, 16384);
+    add_msg(0, 1, 64'h71_0000, 64'hD200_0000, 8192);
+    add_msg(0, 1, 64'h72_0000, 64'hD300_0000, 1024);
+    add_msg(1, 2, 64'h73_0000, 64'hD400_0000, 8192);
+    for (int i = 0; i < 4; i++) msgs[first+i].fixed = 1;
+    msgs[first].cts_extra = timeout_cycles - 200;
+    msgs[first+1].force_drop = 1;
+    msgs[first+1].cts_extra = timeout_cycles + 150;
+    msgs[first+3].force_drop = 1;
+    msgs[first+3].cts_extra = timeout_cycles + 500;
+  endtask
+
+  // Rendezvous and eager messages of several connections on both host ports.
+  task automatic rdv_throughput();
+    for (int i = 0; i < num_msgs; i++) begin
+      int unsigned conn;
+      int unsigned length;
+      case (i % 4)
+        0: begin
+          conn   = 1;
+          length = 16384;
+        end
+        1: begin
+          conn   = 2;
+          length = 2048;
+        end
+        2: begin
+          conn   = 3;
+          length = 16384;
+        end
+        default: begin
+          conn   = 5;
+          length = 2048;
+        end
+      endcase
+      add_msg(i % 4, conn, 64'h100_0000 + 64'h10_0000 * i, 64'hB000_0000, length);
+    end
+  endtask
+
+  // A CTS of the old generation, shown again after its connection was reset.
+  function automatic void stale_cts(input int unsigned id, input int unsigned extra);
+    answer_t a;
+    a.due = cycle + 1 + extra;
+    a.id = id;
+    a.resp = '0;
+    a.resp.ptype = PT_CTS;
+    a.resp.conn = CONN_W'(msgs[id].conn);
+    a.resp.gen = msgs[id].gen;
+    a.resp.seq = MSG_SEQ_W'(msgs[id].seq);
+    a.resp.tracker = TRACKER_W'(msgs[id].tracker);
+    a.resp.xfer = XFER_W'(msgs[id].xfer);
+    answers.push_back(a);
+  endfunction
+
+  // Connection 1 is reset while its message 5, a 1 MiB rendezvous, has over 4,000 DATA packets
+  // left, and message 6, eager, waits for an ACK that never comes. New messages 0 to 6 follow
+  // and are answered quickly. The old messages complete with TIMEOUT ahead of the new ones,
+  // message 5 without sending its remaining DATA.
+  task automatic sconn_reset_data();
+    int unsigned old_rdv;
+    int unsigned old_eager;
+    int unsigned new_first;
+    longint unsigned reset_at;
+    for (int i = 0; i < 5; i++) begin
+      add_msg(0, 1, 64'h100_0000 + 64'h1000 * i, 64'hD000_0000 + 64'h1000 * i, 256);
+    end
+    while (completions < 5) @(posedge clk);
+    old_rdv = msgs.size();
+    add_msg(0, 1, 64'h200_0000, 64'hD100_0000, 1 << 20);
+    old_eager = msgs.size();
+    add_msg(0, 1, 64'h300_0000, 64'hD200_0000, 300);
+    msgs[old_rdv].fixed = 1;
+    msgs[old_eager].fixed = 1;
+    msgs[old_eager].fate_set = 1;
+    msgs[old_eager].fate = ST_TIMEOUT;
+    while (msgs[old_rdv].data_next < 40 * 256
+           || msgs[old_eager].bytes_seen != msgs[old_eager].length) begin
+      @(posedge clk);
+      if (cycle > 50000) begin
+        fail("old messages not under way");
+        return;
+      end
+    end
+    conn_reset_at.push_back(cycle + 2);
+    conn_reset_conn.push_back(1);
+    while (!conn_was_reset[1]) @(posedge clk);
+    reset_at = cycle;
+    if (!msgs[old_rdv].reset_cut) fail("old transfer not cut by the reset");
+    stale_cts(old_rdv, 20);
+    new_first = msgs.size();
+    for (int i = 0; i < 7; i++) begin
+      add_msg(0, 1, 64'h400_0000 + 64'h1_0000 * i, 64'hD300_0000 + 64'h1_0000 * i,
+              i == 3 ? 4096 : 512);
+    end
+    while (completions < expected_completions && cycle < reset_at + 20000) @(posedge clk);
+    $display("old message 5: %0d DATA packets after the reset, completed %0d cycles after it",
+             msgs[old_rdv].data_after_reset, msgs[old_rdv].done_cycle - reset_at);
+    if (!msgs[old_rdv].completed || msgs[old_rdv].done_cycle > reset_at + 500)
+      fail("old transfer held after its connection reset");
+    if (msgs[old_eager].done_cycle < msgs[old_rdv].done_cycle) fail("old messages out of order");
+    for (int i = 0; i < 7; i++) begin
+      msg_t m;
+      m = msgs[new_first+i];
+      if (!m.completed) fail($sformatf("new message %0d not completed", i));
+      else if (m.seq != i || m.done_cycle <= msgs[old_eager].done_cycle)
+        fail($sformatf("new message %0d completed as seq %0d before an old message", i, m.seq));
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -755,8 +1195,23 @@ module ck_inject_tb;
     error_percent = 0;
     send_resp_percent = 0;
     num_msgs = 0;
+    timeout_cycles = 0;
+    adaptive = 0;
+    eager_max = 4096;
+    all_windows_full = 0;
+    cts_hold = 0;
+    cts_reverse = 0;
+    cts_drop_expect = 0;
+    cts_drop_seen = 0;
+    check_interleave = 0;
+    interleave_from = 0;
+    next_tracker = 0;
+    rts_seen = 0;
+    data_seen = 0;
+    clear_transfers();
     resp_to_send = 0;
     first_header_latency = 0;
+    idle_cycles = 0;
     gap_cycles = 0;
     measure_start = 0;
     measure_end = 0;
@@ -803,8 +1258,98 @@ module ck_inject_tb;
         credit_delay_max = 2;
         num_msgs = 24;
       end
+      "rdv_random": begin
+        adaptive = 1;
+        eager_max = 1024;
+        read_latency = 1 + $urandom % 30;
+        ar_ready_percent = 60;
+        r_valid_percent = 80;
+        cpl_ready_percent = 40;
+        credit_delay_max = 60;
+        resp_delay_max = 200;
+        nack_percent = 10;
+        error_percent = 10;
+        send_resp_percent = 20;
+        resp_to_send = 200;
+        num_msgs = 250;
+      end
+      "rdv_timeout": begin
+        adaptive = 1;
+        eager_max = 512;
+        read_latency = 5;
+        drop_percent = 25;
+        nack_percent = 5;
+        num_msgs = 150;
+      end
+      "rdv_connreset": begin
+        adaptive = 1;
+        eager_max = 700;
+        read_latency = 8;
+        nack_percent = 5;
+        resp_delay_max = 400;
+        cpl_ready_percent = 70;
+        num_msgs = 250;
+      end
+      "rdv_directed": begin
+        adaptive = 1;
+        eager_max = 1024;
+        read_latency = 3;
+        resp_delay_max = 60;
+      end
+      "rdv_order": begin
+        adaptive = 1;
+        eager_max = 4096;
+        read_latency = 4;
+        credit_delay_max = 10;
+      end
+      "rdv_nack": begin
+        adaptive = 1;
+        eager_max = 256;
+        read_latency = 6;
+        nack_percent = 40;
+        resp_delay_max = 100;
+        cpl_ready_percent = 70;
+      end
+      "rdv_full": begin
+        adaptive = 1;
+        eager_max = 256;
+        read_latency = 4;
+        all_windows_full = 1;
+      end
+      "rdv_throughput": begin
+        adaptive = 1;
+        eager_max = 4096;
+        read_latency = 40;
+        credit_delay_max = 2;
+        resp_delay_max = 20;
+        num_msgs = 32;
+      end
+      "rdv_latency": begin
+        adaptive = 1;
+        eager_max = 128;
+        read_latency = 20;
+      end
+      "responses": begin
+        credit_delay_max = 30;
+        send_resp_percent = 30;
+        resp_to_send = 80;
+      end
+      "sconn_reset_data": begin
+        adaptive = 1;
+        eager_max = 1024;
+        read_latency = 8;
+        resp_delay_max = 10;
+      end
+      "rdv_late": begin
+        adaptive = 1;
+        eager_max = 4096;
+        read_latency = 4;
+        resp_delay_max = 10;
+        timeout_cycles = 3000;
+      end
       default: ;
     endcase
+    if (drop_percent != 0) timeout_cycles = 3000;
 
     configure();
     sconn_reset = 1'b0;
@@ -845,11 +1390,26 @@ module ck_inject_tb;
         random_mix();
       end
       "throughput": throughput();
+      "rdv_random", "rdv_timeout": random_mix();
+      "rdv_connreset": begin
+        conn_reset_at   = '{1500, 2500, 3500, 5000};
+        conn_reset_conn = '{0, 1, 0, 3};
+        random_mix();
+      end
+      "rdv_directed": rdv_directed();
+      "rdv_order": rdv_order();
+      "rdv_nack": rdv_nack();
+      "rdv_full": rdv_full();
+      "rdv_late": rdv_late();
+      "rdv_throughput": rdv_throughput();
+      "sconn_reset_data": sconn_reset_data();
+      "responses": ;
       "latency": add_msg(0, 1, 64'h4_0000, 64'h9000_0000, 256);
+      "rdv_latency": add_msg(0, 1, 64'h4_0000, 64'h9000_0000, 256);
       default: directed();
     endcase
 
-    if (test_name == "throughput") begin
+    if (test_name == "throughput" || test_name == "rdv_throughput") begin
       measure_start = 2000;
       measure_end   = 6000;
     end
@@ -863,20 +1423,34 @@ module ck_inject_tb;
       end
     end
     repeat (20) @(posedge clk);
+    while (release_due[0].size() != 0 || release_due[1].size() != 0) @(posedge clk);
+    repeat (3) @(posedge clk);
+    if (!idle) fail("not idle after every message completed and every credit came back");
+    if (idle_cycles == 0) fail("never idle");
 
     foreach (port_pkt[h]) if (port_pkt[h].active) fail("packet left unfinished");
+    if (cts_drop_seen != cts_drop_expect)
+      fail($sformatf("%0d CTS dropped and counted, expected %0d", cts_drop_seen, cts_drop_expect));
     foreach (msgs[i]) if (!msgs[i].completed) fail($sformatf("message %0d never completed", i));
     $display("%0d messages, %0d packets, %0d cycles", msgs.size(), packets_seen, cycle);
     $display("gap cycles inside packets: %0d", gap_cycles);
     $display("completions: %0d ok, %0d bad command, %0d read error, %0d nack, %0d timeout",
              status_count[ST_OK], status_count[ST_BAD_CMD], status_count[ST_READ_ERR],
              status_count[ST_NACK], status_count[ST_TIMEOUT]);
+    if (test_name == "rdv_latency") begin
+      $display("command to RTS at the host input: %0d cycles", first_header_latency);
+      if (first_header_latency > 3) fail("RTS late");
+    end
     if (test_name == "latency") begin
       $display("command to first header at the host input: %0d cycles (read latency %0d)",
                first_header_latency, read_latency);
       if (first_header_latency > 4 + read_latency) fail("first header late");
     end
-    if (test_name == "throughput") begin
+    if (adaptive) begin
+      $display("rendezvous: %0d RTS, %0d DATA packets, %0d on A0, %0d on A1", rts_seen, data_seen,
+               data_vc_count[0], data_vc_count[1]);
+    end
+    if (test_name == "throughput" || test_name == "rdv_throughput") begin
       real busy;
       busy = 100.0 * r_busy_cycles / (measure_end - measure_start);
       $display("read data channel busy %0.1f %%", busy);
@@ -889,5 +1463,7 @@ module ck_inject_tb;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) if (rst_n && evt.cts_drop) cts_drop_seen++;
 
 endmodule

@@ -7,6 +7,7 @@ rtl/ni/ck_inject_pkg.sv
 rtl/ni/ck_inject_cmdq.sv
 rtl/ni/ck_inject_msg.sv
 rtl/ni/ck_inject_fetch.sv
+rtl/ni/ck_inject_xfer.sv
 rtl/ni/ck_inject_stage.sv
 rtl/ni/ck_inject_send.sv
 rtl/ni/ck_inject.sv

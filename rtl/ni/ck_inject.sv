@@ -38,7 +38,8 @@ module ck_inject
     input  logic                                scpl_ready,
     output ck_cpl_t                             scpl,
     // EVENTS
-    output ck_inject_evt_t                      evt
+    output ck_inject_evt_t                      evt,
+    output logic                                idle              // nothing held or in flight
 );
 
   import ck_inject_pkg::*;
@@ -47,11 +48,10 @@ module ck_inject
   localparam int unsigned STAGE_SLOTS = CFG.axi_max_reads * MAX_PAYLOAD;
   localparam int unsigned SLOT_CNT_W = $clog2(STAGE_SLOTS + 1);
 
-  // Rendezvous is not built yet, so every message goes eager whatever its length and mode.
   logic unused_cfg;
 
-  assign unused_cfg = ^{ni_cfg.eager_max, route_cfg.adaptive_en, route_cfg.dateline,
-      axi_rsp.aw_ready, axi_rsp.w_ready, axi_rsp.b, axi_rsp.b_valid};
+  assign unused_cfg = ^{route_cfg.dateline, axi_rsp.aw_ready, axi_rsp.w_ready, axi_rsp.b,
+      axi_rsp.b_valid};
 
   // COMMAND QUEUES
   ck_cmd_t [   QUEUES-1:0] head_cmd;
@@ -67,6 +67,7 @@ module ck_inject
   logic                    bad_ready;
   ck_cpl_t                 bad_cpl;
   logic    [NUM_HOSTS-1:0] msg_room;
+  logic                    cmdq_idle;
 
   ck_inject_cmdq #(
       .CFG      (CFG),
@@ -76,6 +77,8 @@ module ck_inject
       .clk        (clk),
       .rst_n      (rst_n),
       .sconn      (sconn),
+      .adaptive_en(route_cfg.adaptive_en),
+      .eager_max  (ni_cfg.eager_max),
       .cmd_req    (cmd_req),
       .cmd_rsp    (cmd_rsp),
       .head_cmd   (head_cmd),
@@ -86,7 +89,8 @@ module ck_inject
       .bad_valid  (bad_valid),
       .bad_ready  (bad_ready),
       .bad_cpl    (bad_cpl),
-      .cmd_error  (evt.cmd_error)
+      .cmd_error  (evt.cmd_error),
+      .idle       (cmdq_idle)
   );
 
   // A head issues once its connection has a window slot and its host port has message room.
@@ -97,10 +101,21 @@ module ck_inject
   assign issue_fire = issue_valid && issue_ready;
 
   // CONNECTIONS AND COMPLETIONS
-  logic              sent_valid;
-  logic [XFER_W-1:0] sent_entry;
-  logic              read_err_valid;
-  logic [XFER_W-1:0] read_err_entry;
+  logic                 sent_valid;
+  logic [   XFER_W-1:0] sent_entry;
+  logic                 read_err_valid;
+  logic [   XFER_W-1:0] read_err_entry;
+  logic                 rts_sent_valid;
+  logic [   XFER_W-1:0] rts_sent_entry;
+  logic                 cts_valid;
+  logic [   XFER_W-1:0] cts_entry;
+  logic [TRACKER_W-1:0] cts_tracker;
+  logic                 cut_valid;
+  logic                 payload_done;
+  logic                 msg_idle;
+
+  logic [CFG.xfer_entries-1:0] xfer_stop;
+  logic [CFG.xfer_entries-1:0] xfer_active;
 
   ck_inject_msg #(
       .CFG(CFG)
@@ -123,15 +138,52 @@ module ck_inject
       .sent_entry     (sent_entry),
       .read_err_valid (read_err_valid),
       .read_err_entry (read_err_entry),
+      .cut_valid      (cut_valid),
+      .payload_done   (payload_done),
+      .rts_sent_valid (rts_sent_valid),
+      .rts_sent_entry (rts_sent_entry),
       .rx_resp_valid  (rx_resp_valid),
       .rx_resp        (rx_resp),
+      .cts_valid      (cts_valid),
+      .cts_entry      (cts_entry),
+      .cts_tracker    (cts_tracker),
+      .cts_drop       (evt.cts_drop),
+      .xfer_stop      (xfer_stop),
+      .xfer_active    (xfer_active),
       .bad_valid      (bad_valid),
       .bad_ready      (bad_ready),
       .bad_cpl        (bad_cpl),
       .scpl_valid     (scpl_valid),
       .scpl_ready     (scpl_ready),
       .scpl           (scpl),
-      .timeout_evt    (evt.timeout)
+      .timeout_evt    (evt.timeout),
+      .idle           (msg_idle)
+  );
+
+  // RENDEZVOUS TRANSFERS
+  logic     data_valid;
+  ck_xfer_t data_head;
+  logic     data_done;
+  logic     data_busy;
+  logic     xfer_idle;
+
+  ck_inject_xfer #(
+      .CFG(CFG)
+  ) u_xfer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue_fire (issue_fire),
+      .issue_msg  (issue_msg),
+      .cts_valid  (cts_valid),
+      .cts_entry  (cts_entry),
+      .cts_tracker(cts_tracker),
+      .stop       (xfer_stop),
+      .active     (xfer_active),
+      .data_valid (data_valid),
+      .data_head  (data_head),
+      .data_busy  (data_busy),
+      .data_done  (data_done),
+      .idle       (xfer_idle)
   );
 
   // PAYLOAD READS
@@ -148,6 +200,7 @@ module ck_inject
   logic                        pkt_valid;
   logic                        pkt_ready;
   ck_pkt_t                     pkt;
+  logic                        fetch_idle;
 
   ck_inject_fetch #(
       .CFG(CFG)
@@ -173,7 +226,13 @@ module ck_inject
       .pkt_valid    (pkt_valid),
       .pkt_ready    (pkt_ready),
       .pkt          (pkt),
-      .read_error   (evt.read_error)
+      .read_error   (evt.read_error),
+      .data_valid   (data_valid),
+      .data_head    (data_head),
+      .data_done    (data_done),
+      .data_busy    (data_busy),
+      .cut_valid    (cut_valid),
+      .idle         (fetch_idle)
   );
 
   always_comb begin
@@ -209,6 +268,7 @@ module ck_inject
   logic   [NUM_HOSTS-1:0][NUM_VCS-1:0] credit_avail;
   logic   [NUM_HOSTS-1:0]              credit_take;
   ck_vc_t [NUM_HOSTS-1:0]              credit_take_vc;
+  logic   [NUM_HOSTS-1:0]              credit_home;  // every packet's credit returned
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_credit
     logic             [NUM_VCS-1:0][CREDIT_CNT_W-1:0] freed;
@@ -238,12 +298,25 @@ module ck_inject
 
     assign credit_avail[h] = state.avail;
 
+    // Packets not yet freed by the router input, so the interface is never idle while a credit
+    // return is still due.
+    logic [OCC_W-1:0] in_flight;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) in_flight <= '0;
+      else in_flight <= in_flight + OCC_W'(credit_take[h]) - OCC_W'(inj_free_valid[h]);
+    end
+
+    assign credit_home[h] = in_flight == '0;
+
     logic unused_escape;
 
     assign unused_escape = ^state.esc_free;
   end
 
   // INJECTION
+  logic send_idle;
+
   ck_inject_send #(
       .CFG(CFG)
   ) u_send (
@@ -269,8 +342,18 @@ module ck_inject
       .sent_entry    (sent_entry),
       .read_err_valid(read_err_valid),
       .read_err_entry(read_err_entry),
-      .pkt_injected  (evt.pkt_injected)
+      .rts_sent_valid(rts_sent_valid),
+      .rts_sent_entry(rts_sent_entry),
+      .payload_done  (payload_done),
+      .pkt_injected  (evt.pkt_injected),
+      .idle          (send_idle)
   );
+
+  // IDLE
+  // Built from registers only. Inputs that bring work (a command, a response to send or one
+  // received, a connection reset) must reach a running clock whatever idle says.
+  assign idle = cmdq_idle && msg_idle && xfer_idle && fetch_idle && send_idle
+      && 32'(stage_free) == STAGE_SLOTS && credit_home == '1;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -12,6 +12,8 @@ module ck_inject_cmdq
     input  logic                           clk,
     input  logic                           rst_n,
     input  ck_sconn_t [CFG.send_conns-1:0] sconn,
+    input  logic                           adaptive_en,
+    input  logic      [     MSG_LEN_W-1:0] eager_max,
     // COMMANDS
     input  cmd_req_t                       cmd_req,
     output cmd_rsp_t                       cmd_rsp,
@@ -26,7 +28,8 @@ module ck_inject_cmdq
     output logic                           bad_valid,
     input  logic                           bad_ready,
     output ck_cpl_t                        bad_cpl,
-    output logic                           cmd_error
+    output logic                           cmd_error,
+    output logic                           idle
 );
 
   localparam int unsigned DEPTH = CFG.cmd_queue_depth;
@@ -78,6 +81,7 @@ module ck_inject_cmdq
 
   always_comb begin
     cmd             = '0;
+    cmd.rdv         = adaptive_en && desc.length > eager_max;
     cmd.last_idx    = last_byte[PKT_IDX_W+7:8];
     cmd.last_beats  = BEAT_CNT_W'(last_byte[7:5]) + 1'b1;
     cmd.conn        = desc.conn;
@@ -159,9 +163,11 @@ module ck_inject_cmdq
       .grant_valid(grant_valid)
   );
 
+  assign idle = head_valid == '0 && !bad_valid;
+
   assign issue_valid = grant_valid;
-  assign issue_cmd   = head_cmd[grant_idx];
-  assign queue_pop   = issue_ready ? grant : '0;
+  assign issue_cmd = head_cmd[grant_idx];
+  assign queue_pop = issue_ready ? grant : '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

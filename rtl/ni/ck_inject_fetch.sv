@@ -32,7 +32,14 @@ module ck_inject_fetch
     output logic                           pkt_valid,
     input  logic                           pkt_ready,
     output ck_pkt_t                        pkt,
-    output logic                           read_error
+    output logic                           read_error,
+    // RENDEZVOUS DATA
+    input  logic                           data_valid,
+    input  ck_xfer_t                       data_head,
+    output logic                           data_done,
+    output logic                           data_busy,
+    output logic                           cut_valid,      // packet with payload queued
+    output logic                           idle
 );
 
   localparam int unsigned MSG_DEPTH = 2;
@@ -77,55 +84,102 @@ module ck_inject_fetch
     );
   end
 
-  // HOST SELECTION
-  // The host is held while a burst waits for AR ready or a packet still owes its second burst.
-  logic sel;
-  logic sel_q;
+  // SOURCE SELECTION
+  // Sources 0 and 1 are the message FIFOs of H0 and H1, source 2 the rendezvous transfer at the
+  // head of the ready ring. A DATA packet takes the host port other than the payload packet cut
+  // before it, so the next header never waits for its port. The source is held while a burst
+  // waits for AR ready or a packet still owes its second burst.
+  localparam int unsigned SOURCES = 3;
+  localparam logic [1:0] SRC_DATA = 2'd2;
+
+  logic [1:0] src;
+  logic [1:0] src_q;
   logic waiting_q;  // burst shown and not taken
-  logic prefer;
+  logic last_host;  // host of the last payload packet cut
+  logic data_turn;  // DATA goes first when it competes with a message FIFO
+  logic other;
   logic [PKT_IDX_W-1:0] pkt_idx[NUM_HOSTS];
-  logic half[NUM_HOSTS];  // second burst of a split packet pending
   logic started[NUM_HOSTS];  // next_line holds the head message's address
-  logic [LINE_ADDR_W-1:0] next_line[NUM_HOSTS];
-  logic [BEAT_CNT_W-1:0] rest[NUM_HOSTS];  // beats of the second burst
+  logic half[SOURCES];  // second burst of a split packet pending
+  logic [LINE_ADDR_W-1:0] next_line[SOURCES];
+  logic [BEAT_CNT_W-1:0] rest[SOURCES];  // beats of the second burst
+
+  assign other = !last_host;
 
   always_comb begin
-    if (waiting_q || half[sel_q]) sel = sel_q;
-    else if (head_valid[prefer]) sel = prefer;
-    else sel = !prefer;
+    if (waiting_q || half[src_q]) src = src_q;
+    else if (head_valid[other] && data_valid) src = data_turn ? SRC_DATA : {1'b0, other};
+    else if (head_valid[other]) src = {1'b0, other};
+    else if (data_valid) src = SRC_DATA;
+    else src = {1'b0, last_host};
+  end
+
+  // SOURCE VIEW
+  logic                      is_data;
+  logic                      src_valid;
+  logic                      rts;
+  logic                      host;
+  logic    [  PKT_IDX_W-1:0] idx;
+  logic    [  PKT_IDX_W-1:0] last_idx;
+  logic    [ BEAT_CNT_W-1:0] last_beats;
+  logic    [LINE_ADDR_W-1:0] line;
+  ck_msg_t                   m;
+
+  assign is_data = src == SRC_DATA;
+  assign m       = head[src[0]];
+
+  always_comb begin
+    if (is_data) begin
+      src_valid  = data_valid;
+      rts        = 1'b0;
+      host       = other;
+      idx        = data_head.pkt_idx;
+      last_idx   = data_head.last_idx;
+      last_beats = data_head.last_beats;
+      line       = half[SRC_DATA] ? next_line[SRC_DATA] : data_head.line;
+    end else begin
+      src_valid  = head_valid[src[0]];
+      rts        = m.rdv;
+      host       = src[0];
+      idx        = pkt_idx[src[0]];
+      last_idx   = m.last_idx;
+      last_beats = m.last_beats;
+      line       = started[src[0]] ? next_line[src] : m.local_addr;
+    end
   end
 
   // PACKET CUT
   // Packets are 8 lines of 32 bytes from a 32-byte aligned start, so a packet crosses a 4 KB
   // boundary only when it starts in the last 8 lines of a page.
-  ck_msg_t                   m;
-  logic                      last_pkt;
-  logic    [ BEAT_CNT_W-1:0] beats;
-  logic    [LINE_ADDR_W-1:0] line;
-  logic    [ BEAT_CNT_W-1:0] first_beats;
-  logic                      split;
-  logic    [ BEAT_CNT_W-1:0] burst_beats;
-  logic                      pkt_done;
+  logic                  last_pkt;
+  logic [BEAT_CNT_W-1:0] beats;
+  logic [BEAT_CNT_W-1:0] first_beats;
+  logic                  split;
+  logic [BEAT_CNT_W-1:0] burst_beats;
+  logic                  pkt_done;
 
-  assign m = head[sel];
-  assign last_pkt = pkt_idx[sel] == m.last_idx;
-  assign beats = last_pkt ? m.last_beats : BEAT_CNT_W'(MAX_PAYLOAD);
-  assign line = started[sel] ? next_line[sel] : m.local_addr;
+  assign last_pkt = idx == last_idx;
+  assign beats = last_pkt ? last_beats : BEAT_CNT_W'(MAX_PAYLOAD);
   assign first_beats = BEAT_CNT_W'(MAX_PAYLOAD) - BEAT_CNT_W'(line[2:0]);
-  assign split = !half[sel] && line[LINE_4K_W-1:3] == '1 && beats > first_beats;
-  assign burst_beats = half[sel] ? rest[sel] : (split ? first_beats : beats);
+  assign split = !half[src] && line[LINE_4K_W-1:3] == '1 && beats > first_beats;
+  assign burst_beats = half[src] ? rest[src] : (split ? first_beats : beats);
   assign pkt_done = !split;
 
   // READ ISSUE
+  // An RTS has no payload and is cut without a read.
   logic [READS_W-1:0] reads;
   logic               reads_ok;
   logic               pkt_room;
   logic               ar_fire;
+  logic               rts_fire;
+  logic               pkt_push;
 
   assign reads_ok = 32'(reads) < CFG.axi_max_reads;
-  assign ar_valid = running && head_valid[sel] && reads_ok
-      && (half[sel] || (pkt_room && 32'(stage_free) >= 32'(beats)));
+  assign ar_valid = running && src_valid && !rts && reads_ok
+      && (half[src] || (pkt_room && 32'(stage_free) >= 32'(beats)));
   assign ar_fire = ar_valid && ar_ready;
+  assign rts_fire = running && src_valid && rts && pkt_room;
+  assign pkt_push = (ar_fire && !half[src]) || rts_fire;
 
   always_comb begin
     ar       = '0;
@@ -136,35 +190,43 @@ module ck_inject_fetch
     ar.burst = AXI_BURST_INCR;
   end
 
-  assign reserve_valid = ar_fire && !half[sel];
+  assign reserve_valid = ar_fire && !half[src];
   assign reserve_beats = beats;
 
   always_comb begin
     head_pop = '0;
-    head_pop[sel] = ar_fire && pkt_done && last_pkt;
+    if (!is_data) head_pop[src[0]] = (ar_fire && pkt_done && last_pkt) || rts_fire;
   end
+
+  assign data_done = is_data && ar_fire && pkt_done;
+  assign data_busy = (waiting_q && src_q == SRC_DATA) || half[SRC_DATA];
+  assign cut_valid = ar_fire && !half[src];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sel_q     <= 1'b0;
+      src_q     <= '0;
       waiting_q <= 1'b0;
-      prefer    <= 1'b0;
+      last_host <= 1'b0;
+      data_turn <= 1'b0;
       reads     <= '0;
       for (int h = 0; h < NUM_HOSTS; h++) begin
         pkt_idx[h] <= '0;
-        half[h]    <= 1'b0;
         started[h] <= 1'b0;
       end
+      for (int s = 0; s < SOURCES; s++) half[s] <= 1'b0;
     end else begin
-      sel_q     <= sel;
+      src_q     <= src;
       waiting_q <= ar_valid && !ar_ready;
       reads     <= reads + READS_W'(ar_fire) - READS_W'(r_valid && r_ready && r.last);
       if (ar_fire) begin
-        half[sel]    <= split;
-        started[sel] <= !(pkt_done && last_pkt);
-        if (pkt_done) begin
-          prefer       <= !sel;
-          pkt_idx[sel] <= last_pkt ? '0 : pkt_idx[sel] + 1'b1;
+        half[src] <= split;
+        if (!half[src]) begin
+          last_host <= host;
+          data_turn <= !is_data;
+        end
+        if (!is_data) begin
+          started[src[0]] <= !(pkt_done && last_pkt);
+          if (pkt_done) pkt_idx[src[0]] <= last_pkt ? '0 : pkt_idx[src[0]] + 1'b1;
         end
       end
     end
@@ -172,37 +234,53 @@ module ck_inject_fetch
 
   always_ff @(posedge clk) begin
     if (ar_fire) begin
-      next_line[sel] <= line + LINE_ADDR_W'(burst_beats);
-      if (split) rest[sel] <= beats - first_beats;
+      next_line[src] <= line + LINE_ADDR_W'(burst_beats);
+      if (split) rest[src] <= beats - first_beats;
     end
   end
 
   // PACKET RECORD
-  ck_hdr_t hdr;
-  ck_la_t  la;
+  ck_hdr_t              hdr;
+  ck_la_t               la;
+  ck_xyz_t              dst;
+  logic    [XFER_W-1:0] entry;
 
-  assign la = ck_route_la(route_cfg, route_cfg.here, m.dst, m.host);
+  assign dst   = is_data ? data_head.dst : m.dst;
+  assign la    = ck_route_la(route_cfg, route_cfg.here, dst, host);
+  assign entry = is_data ? data_head.entry : m.entry;
 
   always_comb begin
     hdr                = '0;
-    hdr.route.dst      = m.dst;
-    hdr.route.dst_host = m.host;
+    hdr.route.dst      = dst;
+    hdr.route.dst_host = host;
     hdr.route.src      = route_cfg.here;
-    hdr.route.adaptive = 1'b0;
-    hdr.route.ptype    = pkt_idx[sel] == '0 ? PT_EAGER_FIRST : PT_EAGER_NEXT;
-    hdr.route.len      = LEN_W'(beats);
-    hdr.route.la_port  = la.port;
-    hdr.route.la_prod  = la.prod;
-    hdr.conn           = m.remote_conn;
-    hdr.gen            = m.gen;
-    hdr.seq            = m.seq;
-    if (pkt_idx[sel] == '0) begin
-      hdr.msg.first.addr  = {m.remote_addr, 5'd0};
-      hdr.msg.first.total = m.length;
-      hdr.msg.first.imm   = m.imm;
+    hdr.route.adaptive = is_data;
+    hdr.route.len      = rts ? '0 : LEN_W'(beats);
+    if (is_data) begin
+      hdr.route.ptype      = PT_DATA;
+      hdr.conn             = data_head.remote_conn;
+      hdr.gen              = data_head.gen;
+      hdr.seq              = data_head.seq;
+      hdr.msg.data.offset  = {idx, 8'd0};
+      hdr.msg.data.tracker = data_head.tracker;
     end else begin
-      hdr.msg.data.offset = {pkt_idx[sel], 8'd0};
+      hdr.conn = m.remote_conn;
+      hdr.gen  = m.gen;
+      hdr.seq  = m.seq;
+      if (rts) hdr.route.ptype = PT_RTS;
+      else if (idx == '0) hdr.route.ptype = PT_EAGER_FIRST;
+      else hdr.route.ptype = PT_EAGER_NEXT;
+      if (rts || idx == '0) begin
+        hdr.msg.first.addr  = {m.remote_addr, 5'd0};
+        hdr.msg.first.total = m.length;
+        hdr.msg.first.imm   = m.imm;
+        if (rts) hdr.msg.first.xfer = m.entry;
+      end else begin
+        hdr.msg.data.offset = {idx, 8'd0};
+      end
     end
+    hdr.route.la_port = la.port;
+    hdr.route.la_prod = la.prod;
   end
 
   ck_pkt_t pkt_in;
@@ -210,10 +288,12 @@ module ck_inject_fetch
   always_comb begin
     pkt_in       = '0;
     pkt_in.hdr   = hdr;
-    pkt_in.host  = m.host;
-    pkt_in.beats = beats;
-    pkt_in.entry = m.entry;
-    pkt_in.last  = last_pkt;
+    pkt_in.host  = host;
+    pkt_in.beats = rts ? '0 : beats;
+    pkt_in.entry = entry;
+    pkt_in.last  = !rts && last_pkt;
+    pkt_in.rts   = rts;
+    pkt_in.data  = is_data;
   end
 
   logic [$clog2(PKT_DEPTH+1)-1:0] pkt_count;
@@ -225,7 +305,7 @@ module ck_inject_fetch
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (reserve_valid),
+      .in_valid (pkt_push),
       .in_ready (pkt_room),
       .in_data  (pkt_in),
       .out_valid(pkt_valid),
@@ -233,6 +313,8 @@ module ck_inject_fetch
       .out_data (pkt),
       .count    (pkt_count)
   );
+
+  assign idle        = head_valid == '0 && reads == '0 && pkt_count == '0;
 
   // READ DATA
   // Every beat has a reserved staging slot, so read data is never held off.
@@ -245,7 +327,7 @@ module ck_inject_fetch
   // Every read uses ID 0, so the data returns in order.
   logic unused_r;
 
-  assign unused_r = ^{r.id, pkt_count};
+  assign unused_r = ^{r.id, m.host};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -264,7 +346,14 @@ module ck_inject_fetch
   a_no_unexpected_r :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid |-> reads != '0);
   a_pkt_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> pkt_room);
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_push |-> pkt_room);
+  a_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    waiting_q && src_q == SRC_DATA |-> data_valid && $stable(
+      data_head
+  ));
+  a_rts_no_half :
+  assert property (@(posedge clk) disable iff (!rst_n) rts_fire |-> !half[src] && !waiting_q);
 `endif
 
 endmodule

@@ -25,11 +25,23 @@ module ck_inject_msg
     // PACKETIZATION PROGRESS
     input  logic                           sent_valid,       // last packet injected
     input  logic      [        XFER_W-1:0] sent_entry,
+    input  logic                           rts_sent_valid,
+    input  logic      [        XFER_W-1:0] rts_sent_entry,
     input  logic                           read_err_valid,   // poisoned flit injected
     input  logic      [        XFER_W-1:0] read_err_entry,
+    input  logic                           cut_valid,        // payload packet queued
+    input  logic                           payload_done,     // payload packet injected
     // RESPONSES RECEIVED
     input  logic                           rx_resp_valid,
     input  ck_resp_t                       rx_resp,
+    // CTS ACCEPTED
+    output logic                           cts_valid,
+    output logic      [        XFER_W-1:0] cts_entry,
+    output logic      [     TRACKER_W-1:0] cts_tracker,
+    output logic                           cts_drop,
+    // TRANSFERS STOPPED BY A CONNECTION RESET
+    output logic      [CFG.xfer_entries-1:0] xfer_stop,
+    input  logic      [CFG.xfer_entries-1:0] xfer_active,
     // REFUSED COMMANDS
     input  logic                           bad_valid,
     output logic                           bad_ready,
@@ -38,7 +50,8 @@ module ck_inject_msg
     output logic                           scpl_valid,
     input  logic                           scpl_ready,
     output ck_cpl_t                        scpl,
-    output logic                           timeout_evt
+    output logic                           timeout_evt,
+    output logic                           idle
 );
 
   localparam int unsigned ENTRIES = CFG.xfer_entries;
@@ -46,6 +59,7 @@ module ck_inject_msg
   localparam int unsigned CONNS = CFG.send_conns;
   localparam int unsigned WINDOW_W = 5;
   localparam int unsigned TIME_W = 25;  // one bit above the timeout, for wrap-safe compares
+  localparam int unsigned DRAIN_W = 4;  // payload packets between cut and injection, at most 10
 
   typedef logic [ENTRY_W-1:0] entry_t;
 
@@ -63,8 +77,14 @@ module ck_inject_msg
   logic                       entry_head      [ENTRIES];  // oldest live message of its connection
   entry_t                     entry_next      [ENTRIES];
   logic                       entry_has_next  [ENTRIES];
-  logic                       entry_timed     [ENTRIES];  // timeout armed when the last packet left
+  logic                       entry_timed     [ENTRIES];  // waiting for a CTS or an answer
+  logic                       entry_rdv       [ENTRIES];
+  logic                       entry_rts_out   [ENTRIES];
+  logic                       entry_cts       [ENTRIES];
   logic       [   TIME_W-1:0] entry_deadline  [ENTRIES];
+  logic                       entry_stop      [ENTRIES];  // reset, transfer still cleared
+  logic                       entry_drain     [ENTRIES];  // reset, last packets still queued
+  logic       [  DRAIN_W-1:0] entry_mark      [ENTRIES];
 
   // CONNECTIONS
   entry_t                     conn_tail       [  CONNS];
@@ -112,6 +132,7 @@ module ck_inject_msg
   always_comb begin
     issue_msg             = '0;
     issue_msg.entry       = XFER_W'(alloc_idx);
+    issue_msg.rdv         = issue_cmd.rdv;
     issue_msg.seq         = conn_seq[issue_conn];
     issue_msg.gen         = sconn[issue_conn].gen;
     issue_msg.remote_conn = sconn[issue_conn].remote_conn;
@@ -140,9 +161,12 @@ module ck_inject_msg
     logic [CONN_W-1:0]    conn;
     logic [GEN_W-1:0]     gen;
     logic [MSG_SEQ_W-1:0] seq;
+    logic [TRACKER_W-1:0] tracker;
+    logic [XFER_W-1:0]    xfer;
   } answer_t;
 
   logic                     rx_valid_q;
+  logic                     rx_cts_q;
   answer_t                  rx_q;
   logic       [ENTRIES-1:0] rx_match;
   logic                     rx_hit;
@@ -150,8 +174,13 @@ module ck_inject_msg
   ck_status_e               rx_status;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rx_valid_q <= 1'b0;
-    else rx_valid_q <= rx_resp_valid && (rx_resp.ptype == PT_ACK || rx_resp.ptype == PT_NACK);
+    if (!rst_n) begin
+      rx_valid_q <= 1'b0;
+      rx_cts_q   <= 1'b0;
+    end else begin
+      rx_valid_q <= rx_resp_valid && (rx_resp.ptype == PT_ACK || rx_resp.ptype == PT_NACK);
+      rx_cts_q   <= rx_resp_valid && rx_resp.ptype == PT_CTS;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -161,6 +190,8 @@ module ck_inject_msg
       rx_q.conn   <= rx_resp.conn;
       rx_q.gen    <= rx_resp.gen;
       rx_q.seq    <= rx_resp.seq;
+      rx_q.tracker <= rx_resp.tracker;
+      rx_q.xfer   <= rx_resp.xfer;
     end
   end
 
@@ -174,12 +205,53 @@ module ck_inject_msg
     end
   end
 
-  // CTS answers belong to the rendezvous, which is not built, so they are dropped.
   logic unused_rx;
 
-  assign unused_rx = ^{rx_resp.dst, rx_resp.tracker, rx_resp.xfer};
+  assign unused_rx = ^rx_resp.dst;
   assign rx_hit    = rx_match != '0;
   assign rx_status = rx_q.nack ? ST_NACK : rx_q.status;
+
+  // CTS
+  // The CTS names its transfer entry, which is read and compared, never searched. A CTS for an
+  // entry that is not waiting for one, or of another message, is dropped.
+  entry_t cts_idx;
+  logic   cts_hit;
+
+  assign cts_idx = entry_t'(rx_q.xfer);
+  assign cts_hit = rx_cts_q && 32'(rx_q.xfer) < ENTRIES && entry_valid[cts_idx]
+      && entry_rdv[cts_idx] && entry_rts_out[cts_idx] && !entry_cts[cts_idx]
+      && !entry_answered[cts_idx] && entry_conn[cts_idx] == rx_q.conn
+      && entry_seq[cts_idx] == rx_q.seq && entry_gen[cts_idx] == rx_q.gen
+      && !(sconn_reset && entry_conn[cts_idx] == sconn_reset_idx);
+
+  assign cts_valid = cts_hit;
+  assign cts_drop  = rx_cts_q && !cts_hit;
+  assign cts_entry = XFER_W'(cts_idx);
+  assign cts_tracker = rx_q.tracker;
+
+  // RESET OF A CLEARED TRANSFER
+  // SCONN_RESET stops a transfer that has had its CTS from cutting more DATA. Its packets
+  // already queued still leave in order, so the message counts as sent once the payload packet
+  // count queued when the transfer left the ready set has been injected.
+  logic [DRAIN_W-1:0] cut_count;
+  logic [DRAIN_W-1:0] done_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_count  <= '0;
+      done_count <= '0;
+    end else begin
+      cut_count  <= cut_count + DRAIN_W'(cut_valid);
+      done_count <= done_count + DRAIN_W'(payload_done);
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      xfer_stop[e] = sconn_reset && entry_valid[e] && entry_conn[e] == sconn_reset_idx
+          && entry_cts[e] && !entry_sent[e];
+    end
+  end
 
   // TIMEOUT SCAN
   // One entry is read per cycle and compared the next, so a timeout is seen up to ENTRIES + 2
@@ -197,9 +269,10 @@ module ck_inject_msg
       scan_q       <= '0;
       scan_fresh_q <= 1'b0;
     end else begin
-      scan_idx     <= scan_idx + 1'b1;
-      scan_q       <= scan_idx;
-      scan_fresh_q <= !(sent_valid && sent_entry == XFER_W'(scan_idx));
+      scan_idx <= scan_idx + 1'b1;
+      scan_q <= scan_idx;
+      scan_fresh_q <= !(sent_valid && sent_entry == XFER_W'(scan_idx))
+          && !(rts_sent_valid && rts_sent_entry == XFER_W'(scan_idx));
     end
   end
 
@@ -207,13 +280,14 @@ module ck_inject_msg
 
   assign past_deadline = now - deadline_q;
   assign timeout_hit = scan_fresh_q && !past_deadline[TIME_W-1] && entry_valid[scan_q]
-      && entry_timed[scan_q] && !entry_answered[scan_q] && entry_sent[scan_q]
-      && !(rx_hit && rx_idx == scan_q)
+      && entry_timed[scan_q] && !entry_answered[scan_q]
+      && !(rx_hit && rx_idx == scan_q) && !(cts_hit && cts_idx == scan_q)
       && !(sconn_reset && entry_conn[scan_q] == sconn_reset_idx);
 
   assign timeout_evt = timeout_hit;
 
   // COMPLETION RELEASE
+  // A rendezvous answered before its CTS sends no DATA, so it completes once its RTS is out.
   // The round-robin pick over the table is registered, and the picked entry stays ready until
   // it is taken, because only its release clears it.
   logic    [ENTRIES-1:0] cpl_ready;
@@ -234,7 +308,8 @@ module ck_inject_msg
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      cpl_ready[e] = entry_valid[e] && entry_head[e] && entry_answered[e] && entry_sent[e];
+      cpl_ready[e] = entry_valid[e] && entry_head[e] && entry_answered[e]
+          && (entry_sent[e] || (entry_rdv[e] && entry_rts_out[e] && !entry_cts[e]));
     end
   end
 
@@ -326,6 +401,11 @@ module ck_inject_msg
         entry_read_err[e] <= 1'b0;
         entry_head[e]     <= 1'b0;
         entry_has_next[e] <= 1'b0;
+        entry_rdv[e]      <= 1'b0;
+        entry_rts_out[e]  <= 1'b0;
+        entry_cts[e]      <= 1'b0;
+        entry_stop[e]     <= 1'b0;
+        entry_drain[e]    <= 1'b0;
       end
     end else begin
       for (int e = 0; e < ENTRIES; e++) begin
@@ -339,6 +419,23 @@ module ck_inject_msg
           entry_timed[e] <= msg_timeout != '0;
         end
         if (read_err_valid && read_err_entry == XFER_W'(e)) entry_read_err[e] <= 1'b1;
+        if (rts_sent_valid && rts_sent_entry == XFER_W'(e)) begin
+          entry_rts_out[e] <= 1'b1;
+          entry_timed[e]   <= msg_timeout != '0;
+        end
+        if (cts_hit && cts_idx == entry_t'(e)) begin
+          entry_cts[e]   <= 1'b1;
+          entry_timed[e] <= 1'b0;
+        end
+        if (xfer_stop[e] && !entry_drain[e]) entry_stop[e] <= 1'b1;
+        if (entry_stop[e] && !xfer_active[e]) begin
+          entry_stop[e]  <= 1'b0;
+          entry_drain[e] <= 1'b1;
+        end
+        if (entry_drain[e] && entry_mark[e] == done_count) begin
+          entry_drain[e] <= 1'b0;
+          entry_sent[e]  <= 1'b1;
+        end
       end
 
       if (take_entry) begin
@@ -354,6 +451,11 @@ module ck_inject_msg
         entry_timed[alloc_idx]    <= 1'b0;
         entry_read_err[alloc_idx] <= 1'b0;
         entry_has_next[alloc_idx] <= 1'b0;
+        entry_rdv[alloc_idx]      <= issue_cmd.rdv;
+        entry_rts_out[alloc_idx]  <= 1'b0;
+        entry_cts[alloc_idx]      <= 1'b0;
+        entry_stop[alloc_idx]     <= 1'b0;
+        entry_drain[alloc_idx]    <= 1'b0;
         entry_head[alloc_idx]     <= !append_live;
         if (append_live) entry_has_next[conn_tail[issue_conn]] <= 1'b1;
       end
@@ -369,6 +471,10 @@ module ck_inject_msg
       if (timeout_hit && scan_q == entry_t'(e)) entry_status[e] <= ST_TIMEOUT;
       if (rx_match[e]) entry_status[e] <= rx_status;
       if (sent_valid && sent_entry == XFER_W'(e)) entry_deadline[e] <= now + TIME_W'(msg_timeout);
+      if (rts_sent_valid && rts_sent_entry == XFER_W'(e)) begin
+        entry_deadline[e] <= now + TIME_W'(msg_timeout);
+      end
+      if (entry_stop[e] && !xfer_active[e]) entry_mark[e] <= cut_count;
     end
 
     if (issue_fire) begin
@@ -429,6 +535,15 @@ module ck_inject_msg
     end
   end
 
+  // IDLE
+  logic [ENTRIES-1:0] entry_live;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) entry_live[e] = entry_valid[e];
+  end
+
+  assign idle = entry_live == '0 && !scpl_valid_q && !rx_valid_q && !rx_cts_q;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic                    cpl_in_order;
@@ -484,6 +599,21 @@ module ck_inject_msg
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rx_match));
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue_fire |-> !entry_valid[alloc_idx]);
+  a_cts_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cts_hit |-> !entry_sent[cts_idx] && !(rts_sent_valid && rts_sent_entry == cts_entry));
+  a_rts_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rts_sent_valid |-> entry_valid[entry_t'(rts_sent_entry)] && entry_rdv[entry_t'(rts_sent_entry)]
+    && !entry_rts_out[entry_t'(rts_sent_entry)]);
+  a_data_after_cts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sent_valid && entry_rdv[entry_t'(sent_entry)] |-> entry_cts[entry_t'(sent_entry)]);
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_count - done_count <= DRAIN_W'(10));
+  a_drain_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    entry_drain[cpl_idx] |-> !xfer_active[cpl_idx] && !cpl_any);
   a_table_bound :
   assert property (@(posedge clk) disable iff (!rst_n) live_count <= (ENTRIES + 1)'(ENTRIES));
 `endif

@@ -9,6 +9,7 @@ package ck_inject_pkg;
 
   // Command held in a queue, already checked.
   typedef struct packed {
+    logic                   rdv;          // sent by rendezvous
     logic [PKT_IDX_W-1:0]   last_idx;     // index of the last packet
     logic [BEAT_CNT_W-1:0]  last_beats;   // payload flits of the last packet
     logic [IMM_W-1:0]       imm;
@@ -22,6 +23,7 @@ package ck_inject_pkg;
   // Issued message on its way to packetization.
   typedef struct packed {
     logic [XFER_W-1:0]      entry;        // message table entry
+    logic                   rdv;          // RTS now, DATA after the CTS
     logic [MSG_SEQ_W-1:0]   seq;
     logic [GEN_W-1:0]       gen;
     logic [CONN_W-1:0]      remote_conn;
@@ -42,7 +44,23 @@ package ck_inject_pkg;
     logic [BEAT_CNT_W-1:0] beats;
     logic [XFER_W-1:0]     entry;
     logic                  last;   // last packet of its message
+    logic                  rts;    // header only
+    logic                  data;   // adaptive DATA packet
   } ck_pkt_t;
+
+  // Rendezvous transfer between its CTS and its last DATA packet.
+  typedef struct packed {
+    logic [XFER_W-1:0]      entry;
+    logic [TRACKER_W-1:0]   tracker;
+    logic [MSG_SEQ_W-1:0]   seq;
+    logic [GEN_W-1:0]       gen;
+    logic [CONN_W-1:0]      remote_conn;
+    ck_xyz_t                dst;
+    logic [PKT_IDX_W-1:0]   pkt_idx;      // next packet
+    logic [PKT_IDX_W-1:0]   last_idx;
+    logic [BEAT_CNT_W-1:0]  last_beats;
+    logic [LINE_ADDR_W-1:0] line;         // local line of the next packet
+  } ck_xfer_t;
 
   // Response header ready to inject.
   typedef struct packed {

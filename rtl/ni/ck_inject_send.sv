@@ -35,11 +35,17 @@ module ck_inject_send
     output logic          [    XFER_W-1:0]              sent_entry,
     output logic                                        read_err_valid,
     output logic          [    XFER_W-1:0]              read_err_entry,
-    output logic                                        pkt_injected
+    output logic                                        rts_sent_valid,
+    output logic          [    XFER_W-1:0]              rts_sent_entry,
+    output logic                                        payload_done,    // tail flit injected
+    output logic                                        pkt_injected,
+    output logic                                        idle
 );
 
   localparam int unsigned RESP_DEPTH = 2;
-  localparam ck_vc_t REQ_VC = ck_vc_t'(0);  // D0 of the request class
+  localparam ck_vc_t REQ_VC = ck_vc(CLASS_REQ, KIND_D0);
+  localparam ck_vc_t DATA_VC0 = ck_vc(CLASS_REQ, KIND_A0);
+  localparam ck_vc_t DATA_VC1 = ck_vc(CLASS_REQ, KIND_A1);
 
   logic running;
 
@@ -114,28 +120,52 @@ module ck_inject_send
   typedef struct packed {
     logic                  valid;
     logic                  host;
+    ck_vc_t                vc;
     logic [BEAT_CNT_W-1:0] left;
     logic [XFER_W-1:0]     entry;
     logic                  last;
   } pay_t;
 
-  pay_t                 current;
-  logic [NUM_HOSTS-1:0] port_busy;  // header sent, tail not yet out
+  pay_t                   current;
+  logic   [NUM_HOSTS-1:0] port_busy;  // header sent, tail not yet out
+
+  // PACKET VC
+  // DATA packets of one port take A0 and A1 in turn, and the other one when the turn's VC has
+  // no credit.
+  logic   [NUM_HOSTS-1:0] data_turn;  // A1 next
+  ck_vc_t [NUM_HOSTS-1:0] pkt_vc;
+  logic   [NUM_HOSTS-1:0] pkt_credit;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      ck_vc_t first;
+      ck_vc_t second;
+      first  = data_turn[h] ? DATA_VC1 : DATA_VC0;
+      second = data_turn[h] ? DATA_VC0 : DATA_VC1;
+      if (pkt.data) begin
+        pkt_vc[h]     = credit_avail[h][first] ? first : second;
+        pkt_credit[h] = credit_avail[h][first] || credit_avail[h][second];
+      end else begin
+        pkt_vc[h]     = REQ_VC;
+        pkt_credit[h] = credit_avail[h][REQ_VC];
+      end
+    end
+  end
 
   // HEADER CHOICE
-  // A response wins its port at a packet boundary.
+  // A response wins its port at a packet boundary. An RTS has no payload, so it may leave on
+  // one port while the payload of the packet before it still streams on the other.
   logic [NUM_HOSTS-1:0] rsp_go;
   logic [NUM_HOSTS-1:0] pkt_go;
   logic                 pkt_start;
 
-  assign pkt_start = pkt_valid && !current.valid && stage_filled != '0;
+  assign pkt_start = pkt_valid && (pkt.rts || (!current.valid && stage_filled != '0));
 
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
       rsp_go[h] = rsp_valid && rsp_head.host == 1'(h) && !port_busy[h]
           && credit_avail[h][rsp_head.vc];
-      pkt_go[h] = pkt_start && pkt.host == 1'(h) && !port_busy[h] && !rsp_go[h]
-          && credit_avail[h][REQ_VC];
+      pkt_go[h] = pkt_start && pkt.host == 1'(h) && !port_busy[h] && !rsp_go[h] && pkt_credit[h];
     end
   end
 
@@ -145,7 +175,7 @@ module ck_inject_send
   always_comb begin
     for (int h = 0; h < NUM_HOSTS; h++) begin
       credit_take[h]    = rsp_go[h] || pkt_go[h];
-      credit_take_vc[h] = rsp_go[h] ? rsp_head.vc : REQ_VC;
+      credit_take_vc[h] = rsp_go[h] ? rsp_head.vc : pkt_vc[h];
     end
   end
 
@@ -156,8 +186,9 @@ module ck_inject_send
     front = current;
     if (!current.valid) begin
       front       = '0;
-      front.valid = pkt_ready;
+      front.valid = pkt_ready && !pkt.rts;
       front.host  = pkt.host;
+      front.vc    = pkt_vc[pkt.host];
       front.left  = pkt.beats;
       front.entry = pkt.entry;
       front.last  = pkt.last;
@@ -175,22 +206,25 @@ module ck_inject_send
   end
 
   // OUTPUT STAGE
-  logic              out_valid;
-  logic              out_host;
-  logic              out_tail;
-  logic [XFER_W-1:0] out_entry;
-  logic              out_last;
+  logic                out_valid;
+  logic                out_host;
+  ck_vc_t              out_vc;
+  logic                out_tail;
+  logic   [XFER_W-1:0] out_entry;
+  logic                out_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       current   <= '0;
       port_busy <= '0;
       out_valid <= 1'b0;
+      data_turn <= '0;
     end else begin
       current   <= current_next;
       out_valid <= stage_read;
       for (int h = 0; h < NUM_HOSTS; h++) begin
-        if (pkt_go[h]) port_busy[h] <= 1'b1;
+        if (pkt_go[h] && pkt.data) data_turn[h] <= pkt_vc[h] == DATA_VC0;
+        if (pkt_go[h] && !pkt.rts) port_busy[h] <= 1'b1;
         else if (out_valid && out_tail && out_host == 1'(h)) port_busy[h] <= 1'b0;
       end
     end
@@ -199,6 +233,7 @@ module ck_inject_send
   always_ff @(posedge clk) begin
     if (stage_read) begin
       out_host  <= front.host;
+      out_vc    <= front.vc;
       out_tail  <= front.left == BEAT_CNT_W'(1);
       out_entry <= front.entry;
       out_last  <= front.last;
@@ -214,7 +249,7 @@ module ck_inject_send
         inj_valid[h]       = 1'b1;
         inj_flit[h].tail   = out_tail;
         inj_flit[h].poison = stage_poison;
-        inj_flit[h].vc     = REQ_VC;
+        inj_flit[h].vc     = out_vc;
         inj_flit[h].data   = stage_data;
       end else if (rsp_go[h]) begin
         inj_valid[h]     = 1'b1;
@@ -225,7 +260,8 @@ module ck_inject_send
       end else if (pkt_go[h]) begin
         inj_valid[h]     = 1'b1;
         inj_flit[h].head = 1'b1;
-        inj_flit[h].vc   = REQ_VC;
+        inj_flit[h].tail = pkt.rts;
+        inj_flit[h].vc   = pkt_vc[h];
         inj_flit[h].data = FLIT_W'(pkt.hdr);
       end
     end
@@ -235,6 +271,9 @@ module ck_inject_send
   assign sent_entry     = out_entry;
   assign read_err_valid = out_valid && stage_poison;
   assign read_err_entry = out_entry;
+  assign rts_sent_valid = pkt_ready && pkt.rts;
+  assign rts_sent_entry = pkt.entry;
+  assign payload_done   = out_valid && out_tail;
 
   // PACKET EVENTS
   // Two headers can leave in one cycle, so the event pulses are spread over later cycles.
@@ -255,10 +294,15 @@ module ck_inject_send
 
   assign pkt_injected = event_backlog != '0;
 
+  assign idle = !rsp_valid && !current.valid && !out_valid && port_busy == '0
+      && event_backlog == '0;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_start_staged :
-  assert property (@(posedge clk) disable iff (!rst_n) pkt_ready |-> stage_read);
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_ready && !pkt.rts |-> stage_read);
+  a_rts_header_only :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_valid && pkt.rts |-> pkt.beats == '0);
   a_no_header_on_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid |-> !rsp_go[out_host] && !pkt_go[out_host]);
