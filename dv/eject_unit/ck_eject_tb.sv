@@ -1,4 +1,4 @@
-// Unit smoke testbench of ck_eject with a byte-level model of placement and completions.
+// Unit testbench of ck_eject with a byte-level model of placement and completions.
 module ck_eject_tb;
   import ck_pkg::*;
 
@@ -35,6 +35,7 @@ module ck_eject_tb;
   ck_cpl_req_t cpl_req;
   ck_cpl_rsp_t cpl_rsp;
   ck_eject_evt_t evt;
+  logic idle;
 
   ck_eject #(
       .CFG(CFG)
@@ -62,7 +63,8 @@ module ck_eject_tb;
       .scpl           (scpl),
       .cpl_req        (cpl_req),
       .cpl_rsp        (cpl_rsp),
-      .evt            (evt)
+      .evt            (evt),
+      .idle           (idle)
   );
 
   // SETTINGS
@@ -74,6 +76,7 @@ module ck_eject_tb;
   int unsigned cpl_ready_pct = 70;
   int unsigned resp_ready_pct = 70;
   bit hold_cpl = 1'b0;
+  bit hold_resp = 1'b0;
   int unsigned b_latency = 6;
   int errors = 0;
   longint unsigned cycle = 0;
@@ -107,9 +110,21 @@ module ck_eject_tb;
   endfunction
 
   // HOST OUTPUT DRIVERS
-  ck_flit_t port_queue[NUM_HOSTS][$];
+  // Like the router, each output holds requests and responses apart, switches between them only
+  // at packet boundaries and starts a packet only with a credit for its VC.
+  ck_flit_t port_queue[NUM_HOSTS][$];  // request packets
+  ck_flit_t rsp_queue[NUM_HOSTS][$];  // response packets
   int unsigned packets_sent[NUM_HOSTS][NUM_VCS];
   int unsigned credits_back[NUM_HOSTS][NUM_VCS];
+  int credits_left[NUM_HOSTS][NUM_VCS];
+  bit drive_rsp[NUM_HOSTS];  // the packet on the output is a response
+  bit drive_inside[NUM_HOSTS];  // a packet has started and its tail is not taken
+
+  initial begin
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      for (int vc = 0; vc < NUM_VCS; vc++) credits_left[host][vc] = CFG.eject_credits;
+    end
+  end
 
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_drive
     always @(posedge clk) begin
@@ -117,19 +132,65 @@ module ck_eject_tb;
         ej_valid[host] <= 1'b0;
         ej_flit[host]  <= '0;
       end else begin
-        if (ej_valid[host] && ej_ready[host]) void'(port_queue[host].pop_front());
+        if (ej_valid[host] && ej_ready[host]) begin
+          if (drive_rsp[host]) void'(rsp_queue[host].pop_front());
+          else void'(port_queue[host].pop_front());
+          drive_inside[host] = !ej_flit[host].tail;
+        end
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          credits_back[host][vc] += ej_credit[host][vc];
+          credits_left[host][vc] += ej_credit[host][vc];
+        end
         if (ej_valid[host] && !ej_ready[host]) begin
           ej_valid[host] <= 1'b1;
-        end else if (port_queue[host].size() > 0 && urand(100) < valid_pct) begin
-          ej_valid[host] <= 1'b1;
-          ej_flit[host]  <= port_queue[host][0];
-        end else begin
+        end else if (urand(100) >= valid_pct) begin
           ej_valid[host] <= 1'b0;
+        end else if (drive_inside[host]) begin
+          if (drive_rsp[host] ? rsp_queue[host].size() > 0 : port_queue[host].size() > 0) begin
+            ej_valid[host] <= 1'b1;
+            ej_flit[host]  <= drive_rsp[host] ? rsp_queue[host][0] : port_queue[host][0];
+          end else begin
+            ej_valid[host] <= 1'b0;
+          end
+        end else begin
+          bit req_ok;
+          bit rsp_ok;
+          req_ok = port_queue[host].size() > 0 && credits_left[host][port_queue[host][0].vc] > 0;
+          rsp_ok = rsp_queue[host].size() > 0 && credits_left[host][rsp_queue[host][0].vc] > 0;
+          if (req_ok || rsp_ok) begin
+            drive_rsp[host] = rsp_ok && (!req_ok || urand(2) == 0);
+            ej_flit[host]  <= drive_rsp[host] ? rsp_queue[host][0] : port_queue[host][0];
+            ej_valid[host] <= 1'b1;
+            drive_inside[host] = 1'b1;
+            if (drive_rsp[host]) credits_left[host][rsp_queue[host][0].vc]--;
+            else credits_left[host][port_queue[host][0].vc]--;
+          end else begin
+            ej_valid[host] <= 1'b0;
+          end
         end
-        for (int vc = 0; vc < NUM_VCS; vc++) credits_back[host][vc] += ej_credit[host][vc];
       end
     end
   end
+
+  // A queued response must be taken within rsp_bound cycles of the previous one on its output.
+  int rsp_bound = 0;
+  int rsp_wait[NUM_HOSTS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (ej_valid[host] && ej_ready[host] && drive_rsp[host] || rsp_queue[host].size() == 0)
+          rsp_wait[host] = 0;
+        else rsp_wait[host]++;
+        if (rsp_bound > 0 && rsp_wait[host] == rsp_bound)
+          fail($sformatf("response on output %0d not taken for %0d cycles", host, rsp_bound));
+      end
+    end
+  end
+
+  function automatic int queued_flits();
+    return port_queue[0].size() + port_queue[1].size() + rsp_queue[0].size() + rsp_queue[1].size();
+  endfunction
 
   function automatic ck_flit_t header_flit(ck_hdr_t hdr, bit tail, bit poison = 1'b0);
     ck_flit_t flit;
@@ -183,6 +244,11 @@ module ck_eject_tb;
   int seen_write_err = 0;
   int seen_timeout = 0;
   int seen_ejected = 0;
+  int exp_rts = 0;
+  int exp_data_drop = 0;
+  int seen_rts = 0;
+  int seen_data_drop = 0;
+  int last_ack[int];  // newest ACK sequence number per connection
   int sent_packets = 0;
   int nack_seen_seq[int];  // conn * 65536 + seq
   longint unsigned error_bursts[longint unsigned];  // burst addresses answered with SLVERR
@@ -361,11 +427,18 @@ module ck_eject_tb;
           end
         end
       end
-      if (resp_valid && resp_ready) begin
+      if (resp_valid && resp_ready && resp.ptype == PT_CTS) begin
+        take_cts(resp);
+      end else if (resp_valid && resp_ready) begin
         int found;
         int conn;
         found = -1;
         conn  = int'(resp.conn) ^ 21;
+        if (resp.ptype == PT_ACK) begin
+          if (last_ack.exists(conn) && int'(resp.seq) <= last_ack[conn])
+            fail($sformatf("ACK conn %0d seq %0d after seq %0d", conn, resp.seq, last_ack[conn]));
+          last_ack[conn] = int'(resp.seq);
+        end
         for (int index = 0; index < exp_resp.size(); index++) begin
           if (found < 0 && exp_resp[index].ptype == resp.ptype && exp_resp[index].conn == conn
               && exp_resp[index].seq == int'(resp.seq))
@@ -391,13 +464,15 @@ module ck_eject_tb;
         else fail($sformatf("unexpected received response %p", rx_resp));
       end
       cpl_rsp.ready <= !hold_cpl && urand(100) < cpl_ready_pct;
-      resp_ready    <= urand(100) < resp_ready_pct;
+      resp_ready    <= !hold_resp && urand(100) < resp_ready_pct;
       seen_drop += int'(evt.drop_pkt);
       seen_nack += int'(evt.nack_sent);
       seen_gap += int'(evt.seq_gap);
       seen_write_err += int'(evt.write_error);
       seen_timeout += int'(evt.timeout);
       seen_ejected += int'(evt.pkt_ejected);
+      seen_rts += int'(evt.rts_received);
+      seen_data_drop += int'(evt.data_drop);
     end
   end
 
@@ -446,7 +521,7 @@ module ck_eject_tb;
     end else begin
       hdr.msg.ack.status = status;
     end
-    port_queue[host].push_back(header_flit(hdr, 1'b1));
+    rsp_queue[host].push_back(header_flit(hdr, 1'b1));
     packets_sent[host][5]++;
     sent_packets++;
     expected = '0;
@@ -462,9 +537,183 @@ module ck_eject_tb;
     exp_rx[host].push_back(expected);
   endtask
 
+  // RENDEZVOUS SENDER MODEL
+  // A pending rendezvous waits for its CTS. DATA then follows at once, in a random packet order
+  // spread over both outputs, unless the test sends it later itself.
+  typedef struct {
+    int              conn;
+    int              seq;
+    longint unsigned base;
+    int              total;
+    int              xfer;
+    bit              auto_data;
+    int              poison_beat;
+  } rdv_t;
+
+  rdv_t rdv_pending[int];  // conn * 65536 + seq, waiting for the CTS
+  int cts_tracker[int];  // tracker index from the CTS, by the same key
+  int cts_open[int];  // tracker entries handed out and not yet completed, to their key
+  bit data_sent[int];  // every DATA packet of the message is queued
+  int rts_sent = 0;
+  int cts_seen = 0;
+
+  function automatic int msg_key(int conn, int seq);
+    return conn * 65536 + (seq & 16'hFFFF);
+  endfunction
+
+  function automatic ck_hdr_t request_header(int conn, int seq, ck_ptype_e ptype, int len);
+    ck_hdr_t hdr;
+    hdr = '0;
+    hdr.route.dst = '{z: 5'd1, y: 5'd2, x: 5'd3};
+    hdr.route.src = conn_src(conn);
+    hdr.route.len = LEN_W'(len);
+    hdr.route.ptype = ptype;
+    hdr.route.adaptive = ptype == PT_DATA;
+    hdr.conn = CONN_W'(conn);
+    hdr.gen = GEN_W'(conn + 3);
+    hdr.seq = MSG_SEQ_W'(seq);
+    return hdr;
+  endfunction
+
+  function automatic void send_rts(int host, int conn, int seq, longint unsigned base, int total,
+                                   logic [31:0] imm, bit auto_data = 1'b1, int poison_beat = -1);
+    ck_hdr_t hdr;
+    int key;
+    hdr = request_header(conn, seq, PT_RTS, 0);
+    hdr.route.dst_host = host[0];
+    hdr.msg.first.addr = ADDR_W'(base);
+    hdr.msg.first.total = MSG_LEN_W'(total);
+    hdr.msg.first.imm = imm;
+    hdr.msg.first.xfer = XFER_W'((conn * 7 + seq) % 251);
+    key = msg_key(conn, seq);
+    rdv_pending[key] = '{conn, seq, base, total, (conn * 7 + seq) % 251, auto_data, poison_beat};
+    port_queue[host].push_back(header_flit(hdr, 1'b1));
+    packets_sent[host][0]++;
+    sent_packets++;
+    rts_sent++;
+  endfunction
+
+  // One DATA packet, optionally with faults, payload from the message pattern or filler.
+  function automatic void send_data_packet(int host, int conn, int seq, int tracker, int offset,
+                                           int total, int len = -1, int gen_delta = 0,
+                                           bit junk = 1'b0, int poison_beat = -1);
+    ck_hdr_t hdr;
+    int bytes;
+    bytes = total - offset > 256 ? 256 : total - offset;
+    if (bytes < 1) bytes = 32;
+    if (len < 0) len = (bytes + 31) / 32;
+    hdr = request_header(conn, seq, PT_DATA, len);
+    hdr.route.dst_host = host[0];
+    hdr.gen = GEN_W'(conn + 3 + gen_delta);
+    hdr.msg.data.offset = OFFSET_W'(offset);
+    hdr.msg.data.tracker = TRACKER_W'(tracker);
+    port_queue[host].push_back(header_flit(hdr, 1'b0));
+    for (int beat = 0; beat < len; beat++) begin
+      ck_flit_t flit;
+      flit = '0;
+      flit.vc = ck_vc(CLASS_REQ, KIND_D0);
+      flit.tail = beat == len - 1;
+      flit.poison = offset / 32 + beat == poison_beat;
+      for (int k = 0; k < 32; k++) begin
+        int byte_offset;
+        byte_offset = offset + 32 * beat + k;
+        flit.data[8*k+:8] = !junk && byte_offset < total ? pattern(conn, seq, byte_offset) : 8'hEE;
+      end
+      port_queue[host].push_back(flit);
+    end
+    packets_sent[host][0]++;
+    sent_packets++;
+  endfunction
+
+  // Every DATA packet of a message, in a random order over both outputs.
+  function automatic void send_all_data(int key, int skip_packet = -1);
+    rdv_t m;
+    int   order[$];
+    m = rdv_pending[key];
+    data_sent[key] = 1'b1;
+    for (int packet = 0; packet < (m.total + 255) / 256; packet++) begin
+      if (packet != skip_packet) order.push_back(packet);
+    end
+    order.shuffle();
+    foreach (order[index]) begin
+      send_data_packet(urand(2), m.conn, m.seq, cts_tracker[key], 256 * order[index], m.total, -1,
+                       0, 1'b0, m.poison_beat);
+    end
+  endfunction
+
+  task automatic take_cts(ck_resp_t cts);
+    int conn;
+    int key;
+    conn = int'(cts.conn) ^ 21;
+    key  = msg_key(conn, int'(cts.seq));
+    cts_seen++;
+    if (!rdv_pending.exists(key)) begin
+      fail($sformatf("CTS for conn %0d seq %0d without an RTS", conn, cts.seq));
+    end else if (cts_tracker.exists(key)) begin
+      fail($sformatf("second CTS for conn %0d seq %0d", conn, cts.seq));
+    end else begin
+      if (cts.dst != conn_src(
+              conn
+          ) || cts.gen != GEN_W'(conn + 3) || cts.status != ST_OK ||
+              int'(cts.xfer) != rdv_pending[key].xfer)
+        fail($sformatf("CTS fields for conn %0d seq %0d: %p", conn, cts.seq, cts));
+      if (int'(cts.tracker) >= CFG.tracker_entries)
+        fail($sformatf("CTS tracker %0d out of range", cts.tracker));
+      // An entry is freed when its completion is queued, which the testbench sees later, so only
+      // an entry whose DATA has not all been sent is certainly still in use.
+      if (cts_open.exists(int'(cts.tracker)) && !data_sent.exists(cts_open[int'(cts.tracker)]))
+        fail($sformatf("CTS tracker %0d already open", cts.tracker));
+      cts_open[int'(cts.tracker)] = key;
+      cts_tracker[key] = int'(cts.tracker);
+      if (rdv_pending[key].auto_data) send_all_data(key);
+    end
+  endtask
+
+  // A receive completion closes the tracker entry of a rendezvous message.
+  always @(posedge clk) begin
+    if (rst_n && cpl_req.valid && cpl_rsp.ready && cpl_req.cpl.recv) begin
+      int key;
+      key = msg_key(int'(cpl_req.cpl.conn), int'(cpl_req.cpl.seq));
+      if (cts_tracker.exists(key)) cts_open.delete(cts_tracker[key]);
+    end
+  end
+
+  // A rendezvous message expected to complete.
+  task automatic expect_rdv(int host, int conn, int seq, longint unsigned base, int total,
+                            logic [31:0] imm, bit auto_data = 1'b1, int poison_beat = -1);
+    expect_message(conn, seq, base, total, imm, poison_beat >= 0 ? ST_READ_ERR : ST_OK,
+                   poison_beat);
+    send_rts(host, conn, seq, base, total, imm, auto_data, poison_beat);
+    exp_rts++;
+  endtask
+
+  task automatic wait_cts(int conn, int seq, int limit = 20_000);
+    int waited;
+    waited = 0;
+    while (!cts_tracker.exists(
+        msg_key(conn, seq)
+    ) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!cts_tracker.exists(msg_key(conn, seq)))
+      fail($sformatf("no CTS for conn %0d seq %0d", conn, seq));
+  endtask
+
+  task automatic wait_quiet(int limit = 20_000);
+    int waited;
+    waited = 0;
+    while ((queued_flits() != 0 || b_due.size() != 0
+            || aw_queue.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (50) @(posedge clk);
+  endtask
+
   // WAITING AND FINAL CHECKS
   function automatic bit all_done();
-    if (port_queue[0].size() != 0 || port_queue[1].size() != 0 || exp_resp.size() != 0) return 0;
+    if (queued_flits() != 0 || exp_resp.size() != 0) return 0;
     if (exp_scpl.size() != 0 || b_due.size() != 0 || aw_queue.size() != 0) return 0;
     if (exp_rx[0].size() != 0 || exp_rx[1].size() != 0) return 0;
     for (int conn = 0; conn < NCONN; conn++) if (exp_cpl[conn].size() != 0) return 0;
@@ -533,6 +782,12 @@ module ck_eject_tb;
       fail($sformatf("write_error %0d, expected %0d", seen_write_err, exp_write_err));
     if (seen_timeout != exp_timeout)
       fail($sformatf("timeout %0d, expected %0d", seen_timeout, exp_timeout));
+    if (seen_rts != exp_rts) fail($sformatf("rts_received %0d, expected %0d", seen_rts, exp_rts));
+    if (seen_data_drop != exp_data_drop)
+      fail($sformatf("data_drop %0d, expected %0d", seen_data_drop, exp_data_drop));
+    if (cts_open.size() != 0) fail($sformatf("%0d tracker entries still open", cts_open.size()));
+    repeat (4) @(posedge clk);
+    if (!idle) fail("idle low with no work");
   endtask
 
   // TESTS
@@ -567,7 +822,7 @@ module ck_eject_tb;
       send_message(conn % 2, conn, seq, base, total, imm);
       if (urand(8) == 0) add_scpl(index);
       if (urand(6) == 0) send_response(urand(2), urand(2) ? PT_ACK : PT_CTS, conn, seq, ST_OK);
-      while (port_queue[conn%2].size() > 200) @(posedge clk);
+      while (port_queue[conn%2].size() + rsp_queue[conn%2].size() > 200) @(posedge clk);
     end
     wait_done();
   endtask
@@ -601,6 +856,17 @@ module ck_eject_tb;
     base = random_base(70);
     expect_message(4, 0, base, 70, 32'h4, ST_OK);
     send_message(0, 4, 0, base, 70, 32'h4);
+    // a packet past the end of that message finds it closed
+    begin
+      ck_hdr_t hdr;
+      hdr = request_header(4, 0, PT_EAGER_NEXT, 1);
+      hdr.msg.data.offset = OFFSET_W'(70);
+      port_queue[0].push_back(header_flit(hdr, 1'b0));
+      port_queue[0].push_back('{head: 1'b0, tail: 1'b1, poison: 1'b0, vc: '0, data: '1});
+      packets_sent[0][0]++;
+      sent_packets++;
+      exp_drop++;
+    end
     // sequence gap: seq 1 missing, then an old seq 1 arrives and is dropped
     base = random_base(64);
     expect_message(8, 0, base, 64, 32'h10, ST_OK);
@@ -636,7 +902,7 @@ module ck_eject_tb;
       send_message(conn % 2, conn, seq / 4, nack_base[seq], 300, 32'(seq));
       if (seq < CFG.tracker_entries) placed.push_back('{conn, seq / 4, nack_base[seq], 300, -1});
     end
-    while (port_queue[0].size() != 0 || port_queue[1].size() != 0) @(posedge clk);
+    while (queued_flits() != 0) @(posedge clk);
     repeat (200) @(posedge clk);
     if (seen_nack == 0) fail("no NACK with the tracker full");
     exp_nack = seen_nack;
@@ -760,6 +1026,480 @@ module ck_eject_tb;
     if (busy < 0.95) fail("write channel below 95 % with both outputs loaded");
   endtask
 
+  // Eager and rendezvous messages mixed on many connections, DATA out of order on both outputs.
+  task automatic test_rendezvous(int messages);
+    int sizes[] = '{1, 32, 255, 256, 257, 1000, 4096, 4097, 8192, 12000};
+    for (int index = 0; index < messages; index++) begin
+      int conn;
+      int total;
+      int seq;
+      longint unsigned base;
+      logic [31:0] imm;
+      conn  = urand(16) * 4 + urand(2);
+      total = urand(3) == 0 ? 1 + urand(9000) : sizes[urand(sizes.size())];
+      base  = random_base(total);
+      seq   = next_seq[conn]++;
+      imm   = $urandom;
+      if (urand(2) == 0) begin
+        expect_message(conn, seq, base, total, imm, ST_OK);
+        send_message(conn % 2, conn, seq, base, total, imm);
+      end else begin
+        expect_rdv(conn % 2, conn, seq, base, total, imm, 1'b1, urand(20) == 0 ? int'(urand(
+                   (total + 31) / 32)) : -1);
+      end
+      while (queued_flits() > 300) @(posedge clk);
+    end
+    wait_done();
+    if (cts_seen != rts_sent) fail($sformatf("%0d CTS for %0d RTS", cts_seen, rts_sent));
+  endtask
+
+  // An eager message that completes first waits behind the earlier rendezvous of its connection.
+  task automatic test_rdv_order();
+    longint unsigned base;
+    int held_key;
+    base = random_base(4100);
+    expect_rdv(0, 30, 0, base, 4100, 32'h300, 1'b0);
+    base = random_base(300);
+    expect_message(30, 1, base, 300, 32'h301, ST_OK);
+    send_message(1, 30, 1, base, 300, 32'h301);
+    base = random_base(64);
+    expect_message(30, 2, base, 64, 32'h302, ST_OK);
+    send_message(1, 30, 2, base, 64, 32'h302);
+    // another connection is not held up
+    base = random_base(500);
+    expect_message(31, 0, base, 500, 32'h310, ST_OK);
+    send_message(1, 31, 0, base, 500, 32'h310);
+    wait_cts(30, 0);
+    wait_quiet();
+    repeat (200) @(posedge clk);
+    if (exp_cpl[30].size() != 3) fail("completion of conn 30 released before its first message");
+    if (last_ack.exists(30)) fail("ACK of conn 30 sent before its first message completed");
+    if (exp_cpl[31].size() != 0) fail("conn 31 held up by conn 30");
+    held_key = msg_key(30, 0);
+    send_all_data(held_key);
+    wait_done();
+  endtask
+
+  // DATA that does not match an open entry is dropped and counted, and writes nothing.
+  task automatic test_rdv_drop();
+    longint unsigned base;
+    int key;
+    int tracker;
+    int other;
+    base = random_base(1000);
+    expect_rdv(0, 20, 0, base, 1000, 32'h200, 1'b0);
+    key = msg_key(20, 0);
+    wait_cts(20, 0);
+    tracker = cts_tracker[key];
+    // first three packets, placed before the faulty ones so that a wrong write would show
+    for (int packet = 0; packet < 3; packet++)
+      send_data_packet(packet % 2, 20, 0, tracker, 256 * packet, 1000);
+    wait_quiet();
+    // generation of the header differs from the connection's
+    send_data_packet(0, 20, 0, tracker, 0, 1000, -1, 1, 1'b1);
+    // sequence number of another message
+    send_data_packet(1, 20, 5, tracker, 256, 1000, -1, 0, 1'b1);
+    // offset inside a 256-byte block, and offset past the message
+    send_data_packet(0, 20, 0, tracker, 128, 1000, 4, 0, 1'b1);
+    send_data_packet(1, 20, 0, tracker, 1024, 1000, 8, 0, 1'b1);
+    // length that does not match the block at the offset
+    send_data_packet(0, 20, 0, tracker, 512, 1000, 4, 0, 1'b1);
+    // an entry that is not in use
+    other = (tracker + 1) % CFG.tracker_entries;
+    send_data_packet(1, 20, 0, other, 0, 1000, -1, 0, 1'b1);
+    // a tracker index beyond the tracker
+    if (CFG.tracker_entries < 256) begin
+      send_data_packet(1, 20, 0, CFG.tracker_entries, 0, 1000, -1, 0, 1'b1);
+      exp_drop++;
+      exp_data_drop++;
+    end
+    // the entry of connection 20 named by a packet of connection 21
+    send_data_packet(0, 21, 0, tracker, 256, 1000, -1, 0, 1'b1);
+    // a DATA packet for a disabled connection
+    rconn[23].enable = 1'b0;
+    send_data_packet(1, 23, 0, tracker, 0, 1000, -1, 0, 1'b1);
+    exp_drop += 8;
+    exp_data_drop += 8;
+    wait_quiet();
+    if (exp_cpl[20].size() != 1) fail("message completed before its last DATA");
+    // the last packet completes the message
+    send_data_packet(1, 20, 0, tracker, 768, 1000);
+    wait_done();
+    // the closed entry takes no more DATA
+    send_data_packet(0, 20, 0, tracker, 0, 1000, -1, 0, 1'b1);
+    exp_drop++;
+    exp_data_drop++;
+    wait_quiet();
+    // a completed entry waiting behind an earlier message takes no more DATA either
+    base = random_base(200);
+    expect_rdv(1, 24, 0, base, 200, 32'h240, 1'b0);
+    base = random_base(300);
+    expect_rdv(0, 24, 1, base, 300, 32'h241);
+    wait_cts(24, 1);
+    wait_quiet();
+    send_data_packet(1, 24, 1, cts_tracker[msg_key(24, 1)], 0, 300, -1, 0, 1'b1);
+    exp_drop++;
+    exp_data_drop++;
+    wait_quiet();
+    send_all_data(msg_key(24, 0));
+    wait_done();
+  endtask
+
+  // RTS and EAGER_FIRST to a full tracker are answered with NACK, and the connection goes on.
+  task automatic test_rdv_full();
+    int per_conn;
+    per_conn = CFG.tracker_entries / 4;
+    resp_ready_pct = 100;
+    for (int seq = 0; seq < per_conn; seq++) begin
+      for (int conn = 0; conn < 4; conn++) begin
+        longint unsigned base;
+        base = random_base(300);
+        expect_rdv(conn % 2, conn, seq, base, 300, 32'(seq), 1'b0);
+      end
+      while (queued_flits() > 100) @(posedge clk);
+    end
+    for (int seq = 0; seq < per_conn; seq++) begin
+      for (int conn = 0; conn < 4; conn++) wait_cts(conn, seq);
+    end
+    // tracker full
+    send_rts(0, 4, 0, random_base(5000), 5000, 32'h400, 1'b0);
+    exp_resp.push_back('{PT_NACK, 4, 0, ST_NACK});
+    exp_rts++;
+    send_message(1, 5, 0, random_base(600), 600, 32'h500);
+    exp_resp.push_back('{PT_NACK, 5, 0, ST_NACK});
+    exp_nack += 2;
+    wait_quiet();
+    if (cts_tracker.exists(msg_key(4, 0))) fail("CTS with the tracker full");
+    // DATA for every entry, then the refused connection starts again with its next message
+    for (int seq = 0; seq < per_conn; seq++) begin
+      for (int conn = 0; conn < 4; conn++) send_all_data(msg_key(conn, seq));
+      while (queued_flits() > 200) @(posedge clk);
+    end
+    wait_done();
+    begin
+      longint unsigned base;
+      base = random_base(5000);
+      expect_rdv(0, 4, 1, base, 5000, 32'h401);
+      base = random_base(600);
+      expect_message(5, 1, base, 600, 32'h501, ST_OK);
+      send_message(1, 5, 1, base, 600, 32'h501);
+    end
+    wait_done();
+  endtask
+
+  // With the completion port blocked, every header is still taken, DATA is placed, CTS and NACK
+  // leave, and the tracker fills. Completions follow once the port opens.
+  int extra_nack_conn = -1;
+
+  task automatic test_rdv_stall();
+    int count;
+    hold_cpl = 1'b1;
+    count = 0;
+    for (int seq = 0; count < CFG.tracker_entries; seq++) begin
+      for (int conn = 32; conn < 40 && count < CFG.tracker_entries; conn++) begin
+        longint unsigned base;
+        int total;
+        total = 1 + urand(1500);
+        base  = random_base(total);
+        if (urand(2) == 0) begin
+          expect_message(conn, seq, base, total, 32'(count), ST_OK);
+          send_message(conn % 2, conn, seq, base, total, 32'(count));
+        end else begin
+          expect_rdv(conn % 2, conn, seq, base, total, 32'(count));
+        end
+        next_seq[conn] = seq + 1;
+        count++;
+      end
+      while (queued_flits() > 200) @(posedge clk);
+    end
+    // Entries whose completions sit in the completion queues are free again, so further RTSs
+    // are sent one at a time until one finds the tracker full. An EAGER_FIRST is then refused too.
+    wait_quiet(50_000);
+    allow_nack = 1'b1;
+    for (int conn = 40; conn < 48 && !nack_seen_seq.exists(msg_key(conn - 1, 0)); conn++) begin
+      longint unsigned base;
+      int waited;
+      base = random_base(3000);
+      send_rts(0, conn, 0, base, 3000, 32'(conn));
+      exp_rts++;
+      waited = 0;
+      while (!cts_tracker.exists(
+          msg_key(conn, 0)
+      ) && !nack_seen_seq.exists(
+          msg_key(conn, 0)
+      ) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (cts_tracker.exists(msg_key(conn, 0))) begin
+        expect_message(conn, 0, base, 3000, 32'(conn), ST_OK);
+      end else if (nack_seen_seq.exists(msg_key(conn, 0))) begin
+        exp_nack++;
+        extra_nack_conn = conn;
+      end else begin
+        fail($sformatf("no CTS or NACK for the RTS of conn %0d", conn));
+      end
+      wait_quiet();
+    end
+    if (extra_nack_conn < 0) fail("no NACK after eight more RTSs");
+    send_message(1, 49, 0, random_base(100), 100, 32'h4900);
+    exp_nack++;
+    wait_quiet(50_000);
+    if (!nack_seen_seq.exists(msg_key(49, 0))) fail("no NACK for the EAGER_FIRST");
+    if (queued_flits() != 0) fail("host outputs stalled behind the blocked completion port");
+    if (b_due.size() != 0 || aw_queue.size() != 0) fail("writes stalled");
+    if (seen_nack != 2) fail($sformatf("nack_sent %0d before the port opened", seen_nack));
+    allow_nack = 1'b0;
+    hold_cpl   = 1'b0;
+    wait_done();
+  endtask
+
+  // A rendezvous without DATA times out, and a reset connection frees its open entry. Late DATA
+  // of either message is dropped, and both connections go on.
+  task automatic test_rdv_timeout();
+    longint unsigned base;
+    int tracker;
+    ni_cfg.msg_timeout = 24'd400;
+    base = random_base(2000);
+    send_rts(0, 12, 0, base, 2000, 32'hC0, 1'b0);
+    exp_rts++;
+    exp_cpl[12].push_back('{12, 0, 2000, 32'hC0, ST_TIMEOUT});
+    exp_timeout++;
+    wait_cts(12, 0);
+    tracker = cts_tracker[msg_key(12, 0)];
+    // one block arrives in time, the rest never does
+    send_data_packet(1, 12, 0, tracker, 0, 2000);
+    placed.push_back('{12, 0, base, 256, -1});
+    wait_done(3000);
+    send_data_packet(1, 12, 0, tracker, 512, 2000, -1, 0, 1'b1);
+    exp_drop++;
+    exp_data_drop++;
+    wait_quiet();
+    base = random_base(700);
+    expect_rdv(0, 12, 1, base, 700, 32'hC1);
+    wait_done();
+    ni_cfg.msg_timeout = '0;
+    // connection reset with an open rendezvous entry
+    base = random_base(1500);
+    send_rts(1, 13, 0, base, 1500, 32'hD0, 1'b0);
+    exp_rts++;
+    wait_cts(13, 0);
+    tracker = cts_tracker[msg_key(13, 0)];
+    cts_open.delete(tracker);
+    rdv_pending.delete(msg_key(13, 0));
+    cts_tracker.delete(msg_key(13, 0));
+    // software disables the connection, changes its generation and resets it
+    rconn[13].gen = rconn[13].gen + 1'b1;
+    @(posedge clk);
+    rconn_reset     <= 1'b1;
+    rconn_reset_idx <= 13;
+    @(posedge clk);
+    rconn_reset <= 1'b0;
+    send_data_packet(0, 13, 0, tracker, 0, 1500, -1, 0, 1'b1);
+    exp_drop++;
+    exp_data_drop++;
+    wait_quiet();
+    // the testbench's sender names the first generation, so the table goes back to it
+    rconn[13].gen = rconn[13].gen - 1'b1;
+    base = random_base(900);
+    expect_rdv(1, 13, 0, base, 900, 32'hD1);
+    wait_done();
+  endtask
+
+  // With the response queue held, four RTSs take the four request credits of output 0 and
+  // their CTSs wait in the queue. An ACK queued behind them must still be taken, because the
+  // interface withholds the credits and not the output.
+  task automatic test_rsp_behind_req();
+    int waited;
+    valid_pct = 100;
+    rsp_bound = 200;
+    hold_resp = 1'b1;
+    repeat (2) @(posedge clk);
+    for (int index = 0; index < 8; index++) begin
+      longint unsigned base;
+      base = random_base(600);
+      expect_rdv(0, 20 + index, 0, base, 600, 32'(index));
+    end
+    waited = 0;
+    while ((credits_left[0][0] != 0 || drive_inside[0]) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (50) @(posedge clk);
+    if (credits_left[0][0] != 0) fail("request credits not used up");
+    if (credits_back[0][0] != 0)
+      fail($sformatf("%0d request credits returned with the CTSs held", credits_back[0][0]));
+    if (port_queue[0].size() != 4) fail($sformatf("%0d RTSs waiting", port_queue[0].size()));
+    if (!resp_valid) fail("no CTS waiting in the response queue");
+    send_response(0, PT_ACK, 30, 0, ST_OK);
+    send_response(0, PT_NACK, 31, 0, ST_NACK);
+    waited = 0;
+    while (exp_rx[0].size() != 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (exp_rx[0].size() != 0) fail("responses behind the RTSs not taken");
+    if (credits_back[0][0] != 0) fail("request credits returned with the CTSs held");
+    repeat (200) @(posedge clk);
+    if (seen_rts != 4) fail($sformatf("%0d RTSs taken with the credits held", seen_rts));
+    hold_resp = 1'b0;
+    wait_done();
+    if (cts_seen != 8) fail($sformatf("%0d CTS for 8 RTS", cts_seen));
+  endtask
+
+  // The same with NACKs: the tracker is full with the completion port held, and every refused
+  // EAGER_FIRST holds its request credit until its NACK leaves.
+  task automatic test_rsp_behind_nack();
+    int credits_before;
+    int waited;
+    hold_cpl = 1'b1;
+    resp_ready_pct = 100;
+    valid_pct = 100;
+    for (int index = 0; index < CFG.tracker_entries + 4; index++) begin
+      int conn;
+      longint unsigned base;
+      conn = index % 4;
+      base = random_base(32);
+      expect_message(conn, index / 4, base, 32, 32'(index), ST_OK);
+      send_message(conn % 2, conn, index / 4, base, 32, 32'(index));
+      while (queued_flits() > 200) @(posedge clk);
+      // the last four wait for the completions that free their entries
+      if (index == CFG.tracker_entries - 1) wait_quiet(50_000);
+    end
+    wait_quiet(50_000);
+    if (seen_nack != 0) fail("NACK before the tracker was full");
+    rsp_bound  = 200;
+    allow_nack = 1'b1;
+    hold_resp  = 1'b1;
+    repeat (2) @(posedge clk);
+    credits_before = credits_back[0][0];
+    for (int seq = 0; seq < 8; seq++) send_message(0, 8, seq, random_base(64), 64, 32'(seq));
+    exp_nack = 8;
+    waited   = 0;
+    while ((credits_left[0][0] != 0 || drive_inside[0]) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (50) @(posedge clk);
+    if (credits_left[0][0] != 0) fail("request credits not used up");
+    if (credits_back[0][0] != credits_before) fail("request credits returned with the NACKs held");
+    if (seen_nack != 4) fail($sformatf("%0d NACKs with the credits held", seen_nack));
+    send_response(0, PT_ACK, 30, 0, ST_OK);
+    waited = 0;
+    while (exp_rx[0].size() != 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (exp_rx[0].size() != 0) fail("response behind the refused messages not taken");
+    hold_resp = 1'b0;
+    wait_quiet(50_000);
+    for (int seq = 0; seq < 8; seq++)
+      if (!nack_seen_seq.exists(msg_key(8, seq))) fail($sformatf("no NACK for seq %0d", seq));
+    allow_nack = 1'b0;
+    hold_cpl   = 1'b0;
+    wait_done();
+  endtask
+
+  // Rendezvous and eager messages on both outputs with responses mixed in, while the response
+  // queue is held for long stretches. Responses keep sinking and every message completes.
+  bit stall_running = 1'b0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (stall_running) begin
+        hold_resp = 1'b1;
+        repeat (300 + urand(700)) @(posedge clk);
+        hold_resp = 1'b0;
+        repeat (20 + urand(150)) @(posedge clk);
+      end
+    end
+  end
+
+  task automatic test_rsp_stall();
+    int sizes[] = '{1, 256, 1000, 2048, 4097};
+    rsp_bound = 400;
+    stall_running = 1'b1;
+    for (int index = 0; index < 240; index++) begin
+      int conn;
+      int total;
+      int seq;
+      longint unsigned base;
+      conn  = urand(16) * 4 + urand(2);
+      total = sizes[urand(sizes.size())];
+      base  = random_base(total);
+      seq   = next_seq[conn]++;
+      if (urand(4) == 0) begin
+        expect_message(conn, seq, base, total, 32'(index), ST_OK);
+        send_message(conn % 2, conn, seq, base, total, 32'(index));
+      end else begin
+        expect_rdv(conn % 2, conn, seq, base, total, 32'(index));
+      end
+      if (urand(2) == 0)
+        send_response(urand(2), urand(2) ? PT_ACK : PT_CTS, urand(64), index, ST_OK);
+      while (queued_flits() > 150) @(posedge clk);
+    end
+    wait_done(300_000);
+    stall_running = 1'b0;
+    hold_resp = 1'b0;
+    if (cts_seen != rts_sent) fail($sformatf("%0d CTS for %0d RTS", cts_seen, rts_sent));
+  endtask
+
+  // The receive timer measures inactivity: DATA every 50 cycles keeps a 40-block rendezvous
+  // alive past a timeout of 1,000, and a message whose DATA stops times out 1,000 cycles after
+  // its last accepted packet.
+  task automatic test_timeout_progress();
+    longint unsigned base;
+    int tracker;
+    longint unsigned last_cycle;
+    int waited;
+    ni_cfg.msg_timeout = 24'd1000;
+    valid_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    resp_ready_pct = 100;
+    cpl_ready_pct = 100;
+    base = random_base(40 * 256);
+    expect_rdv(0, 14, 0, base, 40 * 256, 32'hE0, 1'b0);
+    wait_cts(14, 0);
+    tracker = cts_tracker[msg_key(14, 0)];
+    data_sent[msg_key(14, 0)] = 1'b1;
+    for (int packet = 0; packet < 40; packet++) begin
+      repeat (50) @(posedge clk);
+      send_data_packet(packet % 2, 14, 0, tracker, 256 * packet, 40 * 256);
+    end
+    wait_done(5000);
+    if (seen_timeout != 0) fail("rendezvous still receiving DATA timed out");
+    // ten blocks of twenty, then nothing
+    base = random_base(20 * 256);
+    send_rts(1, 14, 1, base, 20 * 256, 32'hE1, 1'b0);
+    exp_rts++;
+    exp_cpl[14].push_back('{14, 1, 20 * 256, 32'hE1, ST_TIMEOUT});
+    exp_timeout++;
+    placed.push_back('{14, 1, base, 10 * 256, -1});
+    wait_cts(14, 1);
+    tracker = cts_tracker[msg_key(14, 1)];
+    data_sent[msg_key(14, 1)] = 1'b1;
+    for (int packet = 0; packet < 10; packet++) begin
+      repeat (80) @(posedge clk);
+      send_data_packet(packet % 2, 14, 1, tracker, 256 * packet, 20 * 256);
+    end
+    while (port_queue[0].size() + port_queue[1].size() != 0) @(posedge clk);
+    last_cycle = cycle;
+    waited = 0;
+    while (seen_timeout == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (seen_timeout == 0) fail("stalled rendezvous did not time out");
+    else if (cycle - last_cycle < 1000 - 20 || cycle - last_cycle > 1000 + 66 + 20)
+      fail($sformatf(
+           "timeout %0d cycles after the last DATA, expected about 1,000 to 1,066",
+           cycle - last_cycle
+           ));
+    wait_done(5000);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -785,6 +1525,16 @@ module ck_eject_tb;
       "reset": test_reset();
       "responses": test_responses();
       "throughput": test_throughput();
+      "rendezvous": test_rendezvous(300);
+      "rdv_order": test_rdv_order();
+      "rdv_drop": test_rdv_drop();
+      "rdv_full": test_rdv_full();
+      "rdv_stall": test_rdv_stall();
+      "rdv_timeout": test_rdv_timeout();
+      "rsp_behind_req": test_rsp_behind_req();
+      "rsp_behind_nack": test_rsp_behind_nack();
+      "rsp_stall": test_rsp_stall();
+      "timeout_progress": test_timeout_progress();
       default: fail({"unknown test ", test_name});
     endcase
     // received responses on output 1 are not queued, so only output 0 is checked in order

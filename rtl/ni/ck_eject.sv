@@ -37,17 +37,23 @@ module ck_eject
     output cpl_req_t                                                          cpl_req,
     input  cpl_rsp_t                                                          cpl_rsp,
     // EVENTS
-    output ck_eject_evt_t                                                     evt
+    output ck_eject_evt_t                                                     evt,
+    output logic                                                              idle
 );
 
+  localparam int unsigned HOLD_W = $clog2(CFG.eject_credits + 1);
+
   // HOST OUTPUTS
-  logic     hdr_valid;
-  logic     hdr_ready;
-  ck_flit_t hdr_flit;
-  logic     data_valid;
-  logic     data_ready;
-  ck_flit_t data_flit;
-  logic     rsp_drop;
+  logic                                 hdr_valid;
+  logic                                 hdr_ready;
+  ck_flit_t                             hdr_flit;
+  logic                                 hdr_host;
+  logic     [NUM_HOSTS-1:0][HOLD_W-1:0] req_hold;
+  logic                                 data_valid;
+  logic                                 data_ready;
+  ck_flit_t                             data_flit;
+  logic                                 rsp_drop;
+  logic                                 rx_idle;
 
   ck_eject_rx #(
       .CFG(CFG)
@@ -61,13 +67,16 @@ module ck_eject
       .hdr_valid    (hdr_valid),
       .hdr_ready    (hdr_ready),
       .hdr_flit     (hdr_flit),
+      .hdr_host     (hdr_host),
+      .req_hold     (req_hold),
       .data_valid   (data_valid),
       .data_ready   (data_ready),
       .data_flit    (data_flit),
       .rx_resp_valid(rx_resp_valid),
       .rx_resp      (rx_resp),
       .pkt_ejected  (evt.pkt_ejected),
-      .rsp_drop     (rsp_drop)
+      .rsp_drop     (rsp_drop),
+      .idle         (rx_idle)
   );
 
   // MESSAGES
@@ -93,6 +102,10 @@ module ck_eject
   logic                    msg_nack;
   logic                    msg_seq_gap;
   logic                    msg_timeout;
+  logic                    msg_rts;
+  logic                    msg_data_drop;
+  logic                    msg_idle;
+  logic                    wr_idle;
 
   ck_eject_msg #(
       .CFG(CFG)
@@ -106,6 +119,8 @@ module ck_eject
       .hdr_valid      (hdr_valid),
       .hdr_ready      (hdr_ready),
       .hdr_flit       (hdr_flit),
+      .hdr_host       (hdr_host),
+      .req_hold       (req_hold),
       .pkt_valid      (pkt_valid),
       .pkt_ready      (pkt_ready),
       .pkt_write      (pkt_write),
@@ -130,7 +145,10 @@ module ck_eject
       .evt_drop       (msg_drop),
       .evt_nack       (msg_nack),
       .evt_seq_gap    (msg_seq_gap),
-      .evt_timeout    (msg_timeout)
+      .evt_timeout    (msg_timeout),
+      .evt_rts        (msg_rts),
+      .evt_data_drop  (msg_data_drop),
+      .idle           (msg_idle)
   );
 
   // PAYLOAD WRITES
@@ -160,7 +178,8 @@ module ck_eject
       .b_valid        (b_valid),
       .b_entry        (b_entry),
       .b_conn         (b_conn),
-      .b_error        (b_error)
+      .b_error        (b_error),
+      .idle           (wr_idle)
   );
 
   // COMPLETION PORT
@@ -214,26 +233,34 @@ module ck_eject
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_pending_q  <= '0;
-      evt.drop_pkt    <= 1'b0;
-      evt.nack_sent   <= 1'b0;
-      evt.write_error <= 1'b0;
-      evt.seq_gap     <= 1'b0;
-      evt.timeout     <= 1'b0;
+      drop_pending_q   <= '0;
+      evt.drop_pkt     <= 1'b0;
+      evt.nack_sent    <= 1'b0;
+      evt.write_error  <= 1'b0;
+      evt.seq_gap      <= 1'b0;
+      evt.timeout      <= 1'b0;
+      evt.rts_received <= 1'b0;
+      evt.data_drop    <= 1'b0;
     end else begin
-      drop_pending_q  <= drop_total == '0 ? '0 : drop_total - 1'b1;
-      evt.drop_pkt    <= drop_total != '0;
-      evt.nack_sent   <= msg_nack;
-      evt.write_error <= b_valid && b_error;
-      evt.seq_gap     <= msg_seq_gap;
-      evt.timeout     <= msg_timeout;
+      drop_pending_q   <= drop_total == '0 ? '0 : drop_total - 1'b1;
+      evt.drop_pkt     <= drop_total != '0;
+      evt.nack_sent    <= msg_nack;
+      evt.write_error  <= b_valid && b_error;
+      evt.seq_gap      <= msg_seq_gap;
+      evt.timeout      <= msg_timeout;
+      evt.rts_received <= msg_rts;
+      evt.data_drop    <= msg_data_drop;
     end
   end
+
+  // IDLE
+  // Packets offered on ej_valid and send completions offered on scpl_valid are not included.
+  assign idle = rx_idle && msg_idle && wr_idle && cpl_count == '0 && drop_pending_q == '0;
 
   // The node coordinates are not needed, because the router ejects only packets for this node.
   logic unused_inputs;
 
-  assign unused_inputs = ^{route_cfg, cpl_count};
+  assign unused_inputs = ^{route_cfg};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -2,7 +2,8 @@
 module ck_eject_rx
   import ck_pkg::*;
 #(
-    parameter ck_cfg_t CFG = CK_CFG_DEFAULT
+    parameter  ck_cfg_t     CFG    = CK_CFG_DEFAULT,
+    localparam int unsigned HOLD_W = $clog2(CFG.eject_credits + 1)
 ) (
     input  logic                                                    clk,
     input  logic                                                    rst_n,
@@ -15,6 +16,8 @@ module ck_eject_rx
     output logic                                                    hdr_valid,
     input  logic                                                    hdr_ready,
     output ck_flit_t                                                hdr_flit,
+    output logic                                                    hdr_host,
+    input  logic     [NUM_HOSTS-1:0][ HOLD_W-1:0]                   req_hold,
     output logic                                                    data_valid,
     input  logic                                                    data_ready,
     output ck_flit_t                                                data_flit,
@@ -23,7 +26,8 @@ module ck_eject_rx
     output ck_resp_t                                                rx_resp,
     // EVENTS
     output logic     [          1:0]                                pkt_ejected,
-    output logic                                                    rsp_drop
+    output logic                                                    rsp_drop,
+    output logic                                                    idle
 );
 
   // PACKET FRAMING
@@ -67,6 +71,7 @@ module ck_eject_rx
 
   assign hdr_valid = req_head[hdr_sel];
   assign hdr_flit  = ej_flit[hdr_sel];
+  assign hdr_host  = hdr_sel;
   assign hdr_take  = hdr_valid && hdr_ready;
 
   // REQUEST PAYLOAD
@@ -174,19 +179,41 @@ module ck_eject_rx
   end
 
   // CREDITS AND EVENTS
-  // A packet frees its credit when its tail is taken.
+  // A response frees its credit when its tail is taken. A request packet also keeps its credit
+  // while its header is in the check stage or its CTS or NACK is in the response queue, so the
+  // response queue always has room for every request the router can deliver. The header stage
+  // reports those holds per output without telling packets apart, which can only delay a credit.
+  localparam ck_vc_t REQ_VC = ck_vc(CLASS_REQ, KIND_D0);
+
+  logic [NUM_HOSTS-1:0][HOLD_W-1:0] req_done_q;  // request tails taken, credit not returned
+  logic [NUM_HOSTS-1:0]             req_tail;
+  logic [NUM_HOSTS-1:0]             req_return;
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_credit
+    assign req_tail[host]   = take[host] && ej_flit[host].tail && ej_flit[host].vc == REQ_VC;
+    assign req_return[host] = req_done_q[host] > req_hold[host];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ej_credit   <= '0;
+      req_done_q  <= '0;
       pkt_ejected <= '0;
     end else begin
       ej_credit <= '0;
       for (int host = 0; host < NUM_HOSTS; host++) begin
-        if (take[host] && ej_flit[host].tail) ej_credit[host][ej_flit[host].vc] <= CREDIT_CNT_W'(1);
+        if (take[host] && ej_flit[host].tail && !req_tail[host])
+          ej_credit[host][ej_flit[host].vc] <= CREDIT_CNT_W'(1);
+        if (req_return[host]) ej_credit[host][REQ_VC] <= CREDIT_CNT_W'(1);
+        req_done_q[host] <= req_done_q[host] + HOLD_W'(req_tail[host]) - HOLD_W'(req_return[host]);
       end
       pkt_ejected <= 2'(take[0] && !in_pkt_q[0]) + 2'(take[1] && !in_pkt_q[1]);
     end
   end
+
+  // IDLE
+  assign idle = in_pkt_q == '0 && order_count_q == '0 && !rx_resp_valid && !rsp_drop
+      && req_done_q == '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -209,6 +236,12 @@ module ck_eject_rx
       a_credit_limit :
       assert property (@(posedge clk) disable iff (!rst_n) held_q[vc] <= 4'(CFG.eject_credits));
     end
+
+    // Holds belong to packets taken and not yet credited.
+    a_hold_held :
+    assert property (@(posedge clk) disable iff (!rst_n) 4'(req_hold[host]) <= held_q[REQ_VC]);
+    a_done_held :
+    assert property (@(posedge clk) disable iff (!rst_n) 4'(req_done_q[host]) <= held_q[REQ_VC]);
 
     a_head_first :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,4 @@
-// Receive tracker entry state: free map, list links, accounting and error flags.
+// Receive tracker entry state: free map, list links, accounting, rendezvous and error flags.
 module ck_eject_trk
   import ck_pkg::*;
 #(
@@ -14,6 +14,7 @@ module ck_eject_trk
     output logic [IDX_W-1:0] free_idx,
     input  logic             alloc_valid,
     input  logic             alloc_gap,
+    input  logic             alloc_rdv,        // entry waits for DATA packets
     output logic [CNT_W-1:0] free_count,
     // LIST LINKS
     input  logic             link_valid,
@@ -43,7 +44,9 @@ module ck_eject_trk
     output logic             look_write_err,
     output logic [IDX_W-1:0] look_next,
     input  logic [IDX_W-1:0] scan_entry,
-    output logic             scan_done
+    output logic             scan_done,
+    input  logic [IDX_W-1:0] data_entry,
+    output logic             data_open
 );
 
   localparam int unsigned OUT_W = 5;  // write bursts not yet answered
@@ -55,17 +58,43 @@ module ck_eject_trk
   logic [ENTRIES-1:0]            gap_q;
   logic [ENTRIES-1:0]            read_err_q;
   logic [ENTRIES-1:0]            write_err_q;
+  logic [ENTRIES-1:0]            rdv_open_q;
   logic [ENTRIES-1:0]            done;
 
   // FREE MAP
+  // The lowest free entry is found in groups of 16 and registered, so an allocation starts from
+  // flops. The header stage never allocates in two consecutive cycles, so the registered choice
+  // always reflects the previous allocation. A stale choice can only miss a freshly freed entry.
+  localparam int unsigned GROUP = ENTRIES < 16 ? ENTRIES : 16;
+  localparam int unsigned GROUPS = ENTRIES / GROUP;
+
+  logic [GROUPS-1:0]            group_any;
+  logic [GROUPS-1:0][IDX_W-1:0] group_low;
+  logic [ IDX_W-1:0]            lowest_free;
+
   always_comb begin
-    free_idx = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (free_q[entry]) free_idx = IDX_W'(entry);
+    for (int group = 0; group < GROUPS; group++) begin
+      group_any[group] = free_q[group*GROUP+:GROUP] != '0;
+      group_low[group] = '0;
+      for (int bit_index = GROUP - 1; bit_index >= 0; bit_index--) begin
+        if (free_q[group*GROUP+bit_index]) group_low[group] = IDX_W'(group * GROUP + bit_index);
+      end
+    end
+    lowest_free = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (group_any[group]) lowest_free = group_low[group];
     end
   end
 
-  assign free_avail = free_q != '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_idx   <= '0;
+      free_avail <= 1'b1;
+    end else begin
+      free_idx   <= lowest_free;
+      free_avail <= free_q != '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,6 +116,7 @@ module ck_eject_trk
       gap_q         <= '0;
       read_err_q    <= '0;
       write_err_q   <= '0;
+      rdv_open_q    <= '0;
     end else begin
       if (link_valid) next_q[link_from] <= link_to;
 
@@ -95,6 +125,7 @@ module ck_eject_trk
         gap_q[free_idx]       <= alloc_gap;
         read_err_q[free_idx]  <= 1'b0;
         write_err_q[free_idx] <= 1'b0;
+        rdv_open_q[free_idx]  <= alloc_rdv;
       end
 
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -105,7 +136,11 @@ module ck_eject_trk
         outstanding_q[entry] <= count;
       end
 
-      if (acc_valid && acc_last) all_acc_q[acc_entry] <= 1'b1;
+      if (acc_valid && acc_last) begin
+        all_acc_q[acc_entry]  <= 1'b1;
+        rdv_open_q[acc_entry] <= 1'b0;
+      end
+      if (free_valid) rdv_open_q[free_entry] <= 1'b0;
       if (poison_valid) read_err_q[poison_entry] <= 1'b1;
       if (b_valid && b_error) write_err_q[b_entry] <= 1'b1;
       if (gap_clear) gap_q[gap_clear_entry] <= 1'b0;
@@ -124,11 +159,16 @@ module ck_eject_trk
   assign look_write_err = write_err_q[look_entry];
   assign look_next      = next_q[look_entry];
   assign scan_done      = done[scan_entry];
+  assign data_open      = 32'(data_entry) < ENTRIES && rdv_open_q[data_entry];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_avail);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_q[free_idx]);
+  a_alloc_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |=> !alloc_valid);
+  a_groups_even :
+  assert property (@(posedge clk) GROUPS * GROUP == ENTRIES);
   a_free_used :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !free_q[free_entry]);
   a_free_count :
@@ -148,6 +188,10 @@ module ck_eject_trk
   a_free_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     free_valid |-> outstanding_q[free_entry] == '0);
+  a_open_used :
+  assert property (@(posedge clk) disable iff (!rst_n) (rdv_open_q & free_q) == '0);
+  a_open_not_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (rdv_open_q & all_acc_q) == '0);
   a_outstanding_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     acc_valid |-> outstanding_q[acc_entry] < OUT_W'(2 ** OUT_W - 3));

@@ -31,7 +31,8 @@ module ck_eject_wr
     output logic                     b_valid,
     output logic     [TRACKER_W-1:0] b_entry,
     output logic     [   CONN_W-1:0] b_conn,
-    output logic                     b_error
+    output logic                     b_error,
+    output logic                     idle
 );
 
   localparam int unsigned MAX_WRITES = CFG.axi_max_writes;
@@ -78,7 +79,7 @@ module ck_eject_wr
   logic                             job_out_ready;
   job_t                             job;
 
-  // Read channels, sideband bits of payload flits and FIFO fill levels are not used here.
+  // Read channels and sideband bits of payload flits are not used here.
   logic                             unused_inputs;
   logic  [                     2:0] data_count;
   logic  [                     2:0] ctx_count;
@@ -87,8 +88,7 @@ module ck_eject_wr
   logic  [$clog2(MAX_WRITES+1)-1:0] burst_count;
 
   assign unused_inputs = ^{axi_rsp.ar_ready, axi_rsp.r, axi_rsp.r_valid, axi_rsp.b.id,
-                           data_flit.head, data_flit.tail, data_flit.vc, data_count, ctx_count,
-                           job_count, w_count, burst_count};
+                           data_flit.head, data_flit.tail, data_flit.vc};
 
   assign pkt_ready = ctx_in_ready && job_in_ready;
   assign job_in_valid = pkt_valid && pkt_ready && pkt_write;
@@ -294,8 +294,12 @@ module ck_eject_wr
 
   assign b_valid = axi_rsp.b_valid && burst_out_valid;
   assign b_entry = burst_out.entry;
-  assign b_conn  = burst_out.conn;
+  assign b_conn = burst_out.conn;
   assign b_error = axi_rsp.b.resp == AXI_RESP_SLVERR || axi_rsp.b.resp == AXI_RESP_DECERR;
+
+  // IDLE
+  assign idle = data_count == '0 && ctx_count == '0 && job_count == '0 && w_count == '0
+      && burst_count == '0 && !aw_valid_q && !second_q;
 
   // AXI REQUEST
   always_comb begin
