@@ -49,7 +49,7 @@ Fields not listed read as zero and ignore writes. The reset value is zero unless
    * - 0x024
      - IRQ_STATUS
      - RW1C
-     - one bit per interrupt source, 11:0
+     - one bit per interrupt source, 12:0
    * - 0x028
      - IRQ_ENABLE
      - RW
@@ -65,7 +65,11 @@ Fields not listed read as zero and ignore writes. The reset value is zero unless
    * - 0x040
      - PWR_IDLE
      - RW
-     - idle cycles before low power 15:0, not yet used
+     - idle cycles 15:0 before a port enters low power, zero keeps every port on
+   * - 0x044
+     - PWR_STATUS
+     - RO
+     - port p at bits 4p+1:4p: 0 on, 1 entry handshake, 2 low power, 3 waking
    * - 0x100 + 8i
      - SCONN_DST[i]
      - RW
@@ -95,16 +99,28 @@ Fields not listed read as zero and ignore writes. The reset value is zero unless
      - NI_CNT[c]
      - RO, write clears
      - c: 0 cmd_error, 1 pkt_injected, 2 read_error, 3 tx_timeout, 4 pkt_ejected, 5 drop_pkt,
-       6 nack_sent, 7 write_error, 8 seq_gap, 9 rx_timeout
+       6 nack_sent, 7 write_error, 8 seq_gap, 9 rx_timeout, 10 rts_received, 11 data_drop,
+       12 cts_drop
+   * - 0xC00 + 0x10p + 4c
+     - PWR_CNT[p][c]
+     - RO, write clears
+     - c: 0 lp_entry, 1 wake, 2 wake_error
 
 Counters are 32 bits, count one per event and wrap. A write to a counter clears it, and an event
 in the same cycle is counted after the clear.
 
+PWR_STATUS and PWR_CNT are indexed by router port, so ports 6 and 7 are the host ports H0 and H1.
+A port counts ``lp_entry`` in the cycle after it reaches state LOW and ``wake`` in the cycle after
+it leaves LOW. A host port enters LOW when its router units are gated and never counts a
+``wake_error``.
+
 Interrupt sources, by IRQ_STATUS bit: 0 partner_reset, 1 lost_packet, 2 retrain, 3 lost_word,
 4 cmd_error, 5 read_error, 6 tx_timeout, 7 drop_pkt, 8 nack_sent, 9 write_error, 10 seq_gap,
-11 rx_timeout. A bit is set by any event of its source, on any link for the link sources, and
-stays set until software writes 1 to it. An event in the same cycle as the clearing write leaves
-the bit set. ``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+11 rx_timeout, 12 wake_error. A bit is set by any event of its source, on any link or port for the
+link and power sources, and stays set until software writes 1 to it. Bit 7 is also set by
+``cts_drop``, because a CTS that matches no waiting transfer is a packet matching no state. An
+event in the same cycle as the clearing write leaves the bit set. ``irq`` is high while any bit is
+set in both IRQ_STATUS and IRQ_ENABLE.
 
 An access to an unmapped address completes with PSLVERR, reads zero and writes nothing. Writes to
 read-only registers are ignored without an error. A write to a connection table entry takes

@@ -19,13 +19,16 @@ rtl/link/ck_link_crc.sv
 rtl/link/ck_link_rx.sv
 rtl/link/ck_link_train.sv
 rtl/link/ck_link_credit.sv
+rtl/link/ck_link_lp.sv
 rtl/link/ck_link_tx.sv
 rtl/link/ck_link.sv
+rtl/pwr/ck_pwr.sv
 rtl/ni/ck_csr_counter.sv
 rtl/ni/ck_csr.sv
 rtl/ni/ck_inject_pkg.sv
 rtl/ni/ck_inject_cmdq.sv
 rtl/ni/ck_inject_msg.sv
+rtl/ni/ck_inject_xfer.sv
 rtl/ni/ck_inject_fetch.sv
 rtl/ni/ck_inject_stage.sv
 rtl/ni/ck_inject_send.sv

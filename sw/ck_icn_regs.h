@@ -24,6 +24,7 @@
 #define CK_SCONN_RESET        0x030u
 #define CK_RCONN_RESET        0x034u
 #define CK_PWR_IDLE           0x040u
+#define CK_PWR_STATUS         0x044u
 
 /* Coordinates, shared by NODE, DATELINE, SCONN_DST and RCONN_SRC */
 #define CK_XYZ_X_SHIFT        0u
@@ -45,7 +46,7 @@
 #define CK_MODE_ADAPTIVE_EN_SHIFT 0u
 #define CK_MODE_ADAPTIVE_EN_MASK  0x00000001u
 
-/* EAGER_MAX, MSG_TIMEOUT, LINK_ENABLE, PWR_IDLE */
+/* EAGER_MAX, MSG_TIMEOUT, LINK_ENABLE, PWR_IDLE (zero keeps every port on) */
 #define CK_EAGER_MAX_BYTES_SHIFT    0u
 #define CK_EAGER_MAX_BYTES_MASK     0x001FFFFFu
 #define CK_MSG_TIMEOUT_CYCLES_SHIFT 0u
@@ -65,6 +66,14 @@
 #define CK_LINK_STATE_UP      2u
 #define CK_LINK_STATE_LOW     3u
 
+/* PWR_STATUS, four bits per router port */
+#define CK_PWR_STATUS_STATE_SHIFT(p)   (4u * (p))
+#define CK_PWR_STATUS_STATE_MASK(p)    (0x3u << (4u * (p)))
+#define CK_PWR_STATE_ON       0u
+#define CK_PWR_STATE_ENTRY    1u
+#define CK_PWR_STATE_LOW      2u
+#define CK_PWR_STATE_WAKE     3u
+
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define CK_IRQ_PARTNER_RESET  (1u << 0)
 #define CK_IRQ_LOST_PACKET    (1u << 1)
@@ -78,7 +87,8 @@
 #define CK_IRQ_WRITE_ERROR    (1u << 9)
 #define CK_IRQ_SEQ_GAP        (1u << 10)
 #define CK_IRQ_RX_TIMEOUT     (1u << 11)
-#define CK_IRQ_ALL            0x00000FFFu
+#define CK_IRQ_WAKE_ERROR     (1u << 12)
+#define CK_IRQ_ALL            0x00001FFFu
 
 /* SCONN_RESET and RCONN_RESET */
 #define CK_CONN_RESET_CONN_SHIFT 0u
@@ -113,6 +123,7 @@
 #define CK_LINK_CNT(l, k)     (0x800u + 0x20u * (l) + 4u * (k))
 #define CK_PORT_CNT(p, k)     (0xA00u + 0x10u * (p) + 4u * (k))
 #define CK_NI_CNT(k)          (0xB00u + 4u * (k))
+#define CK_PWR_CNT(p, k)      (0xC00u + 0x10u * (p) + 4u * (k))
 
 #define CK_LINK_CNT_CRC_ERROR     0u
 #define CK_LINK_CNT_SEQ_ERROR     1u
@@ -137,6 +148,13 @@
 #define CK_NI_CNT_WRITE_ERROR     7u
 #define CK_NI_CNT_SEQ_GAP         8u
 #define CK_NI_CNT_RX_TIMEOUT      9u
+#define CK_NI_CNT_RTS_RECEIVED    10u
+#define CK_NI_CNT_DATA_DROP       11u
+#define CK_NI_CNT_CTS_DROP        12u
+
+#define CK_PWR_CNT_LP_ENTRY       0u
+#define CK_PWR_CNT_WAKE           1u
+#define CK_PWR_CNT_WAKE_ERROR     2u
 
 /* Register access on a memory-mapped base */
 #define CK_REG(base, offset) (*(volatile uint32_t *)((uintptr_t)(base) + (offset)))

@@ -25,6 +25,9 @@ module ck_csr_tb;
   ck_router_evt_t [NUM_PORTS-1:0] router_evt;
   ck_inject_evt_t inject_evt;
   ck_eject_evt_t eject_evt;
+  ck_pwr_cfg_t pwr_cfg;
+  ck_pwr_state_e [NUM_PORTS-1:0] pwr_state;
+  ck_pwr_evt_t [NUM_PORTS-1:0] pwr_evt;
   logic irq;
 
   ck_csr #(
@@ -48,6 +51,9 @@ module ck_csr_tb;
       .router_evt     (router_evt),
       .inject_evt     (inject_evt),
       .eject_evt      (eject_evt),
+      .pwr_cfg        (pwr_cfg),
+      .pwr_state      (pwr_state),
+      .pwr_evt        (pwr_evt),
       .irq            (irq)
   );
 
@@ -129,6 +135,8 @@ module ck_csr_tb;
     router_evt = '0;
     inject_evt = '0;
     eject_evt = '0;
+    pwr_state = '{default: PWR_ON};
+    pwr_evt = '0;
 
     // no ready in reset, even with an access waiting
     apb_req.psel  <= 1'b1;
@@ -181,8 +189,13 @@ module ck_csr_tb;
     wr(16'h01C, 32'h3F);
     @(posedge clk);
     if (link_enable != 6'h3F) fail("LINK_ENABLE output");
+    rd_check(16'h040, 32'h0);
+    if (pwr_cfg.idle != 16'd0) fail("PWR_IDLE reset output");
     wr(16'h040, 32'hABCD_1234);
     rd_check(16'h040, 32'h0000_1234);
+    if (pwr_cfg.idle != 16'h1234) fail("PWR_IDLE output");
+    wr(16'h040, 32'h0000_5600, 4'b0010);
+    rd_check(16'h040, 32'h0000_5634);
 
     // read-only registers ignore writes without an error
     wr(16'h000, 32'h0);
@@ -265,12 +278,66 @@ module ck_csr_tb;
     rd_check(16'h024, 32'h0);
     rd_check(16'hB00 + 4 * 5, 32'd1);
 
+    // rendezvous counters
+    eject_evt.rts_received <= 1'b1;
+    repeat (3) @(posedge clk);
+    eject_evt.rts_received <= 1'b0;
+    eject_evt.data_drop <= 1'b1;
+    @(posedge clk);
+    eject_evt.data_drop <= 1'b0;
+    rd_check(16'hB00 + 4 * 10, 32'd3);
+    rd_check(16'hB00 + 4 * 11, 32'd1);
+    rd_check(16'h024, 32'h0);
+    inject_evt.cts_drop <= 1'b1;
+    @(posedge clk);
+    inject_evt.cts_drop <= 1'b0;
+    rd_check(16'hB00 + 4 * 12, 32'd1);
+    rd_check(16'h024, 32'h0000_0080);
+    wr(16'h024, 32'h0000_0080);
+    rd_check(16'h024, 32'h0);
+
+    // power state and counters
+    rd_check(16'h044, 32'h0);
+    pwr_state[0] = PWR_LOW;
+    pwr_state[3] = PWR_WAKE;
+    pwr_state[7] = PWR_ENTRY;
+    rd_check(16'h044, 32'h1000_3002);
+    wr(16'h044, 32'hFFFF_FFFF);
+    rd_check(16'h044, 32'h1000_3002);
+    pwr_evt[4].entry <= 1'b1;
+    @(posedge clk);
+    pwr_evt[4].wake <= 1'b1;
+    @(posedge clk);
+    pwr_evt[4] <= '0;
+    pwr_evt[1].wake_error <= 1'b1;
+    @(posedge clk);
+    pwr_evt[1] <= '0;
+    rd_check(16'hC00 + 16'h10 * 4 + 4 * 0, 32'd2);
+    rd_check(16'hC00 + 16'h10 * 4 + 4 * 1, 32'd1);
+    rd_check(16'hC00 + 16'h10 * 4 + 4 * 2, 32'd0);
+    rd_check(16'hC00 + 16'h10 * 1 + 4 * 2, 32'd1);
+    rd_check(16'hC00 + 16'h10 * 7 + 4 * 0, 32'd0);
+    rd_check(16'h024, 32'h0000_1000);
+    wr(16'h028, 32'h0000_1000);
+    @(posedge clk);
+    if (!irq) fail("irq on wake_error");
+    wr(16'h024, 32'h0000_1000);
+    @(posedge clk);
+    if (irq) fail("irq after clearing wake_error");
+    wr(16'hC00 + 16'h10 * 4, 32'h0);
+    rd_check(16'hC00 + 16'h10 * 4, 32'd0);
+    rd_check(16'hC00 + 16'h10 * 4 + 4 * 1, 32'd1);
+    pwr_state = '{default: PWR_ON};
+
     // unmapped addresses
     rd_check(16'h02C, 32'h0, 1'b1);
-    rd_check(16'h044, 32'h0, 1'b1);
+    rd_check(16'h048, 32'h0, 1'b1);
+    rd_check(16'hC0C, 32'h0, 1'b1);
+    rd_check(16'hC80, 32'h0, 1'b1);
+    rd_check(16'hBFC, 32'h0, 1'b1);
     rd_check(16'h600, 32'h0, 1'b1);
     rd_check(16'hA0C, 32'h0, 1'b1);
-    rd_check(16'hB28, 32'h0, 1'b1);
+    rd_check(16'hB34, 32'h0, 1'b1);
     rd_check(16'h8C0, 32'h0, 1'b1);
     rd_check(16'hFFFC, 32'h0, 1'b1);
     wr(16'h02C, 32'hFFFF_FFFF, 4'hF, 1'b1);

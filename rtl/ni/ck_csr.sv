@@ -27,6 +27,10 @@ module ck_csr
     input  ck_router_evt_t  [     NUM_PORTS-1:0] router_evt,
     input  ck_inject_evt_t                       inject_evt,
     input  ck_eject_evt_t                        eject_evt,
+    // POWER
+    output ck_pwr_cfg_t                          pwr_cfg,
+    input  ck_pwr_state_e   [     NUM_PORTS-1:0] pwr_state,
+    input  ck_pwr_evt_t     [     NUM_PORTS-1:0] pwr_evt,
     output logic                                 irq
 );
 
@@ -48,19 +52,22 @@ module ck_csr
   localparam addr_t ADDR_SCONN_RESET = 16'h030;
   localparam addr_t ADDR_RCONN_RESET = 16'h034;
   localparam addr_t ADDR_PWR_IDLE = 16'h040;
+  localparam addr_t ADDR_PWR_STATUS = 16'h044;
   localparam addr_t ADDR_SCONN = 16'h100;
   localparam addr_t ADDR_RCONN = 16'h300;
   localparam addr_t ADDR_LINK_CNT = 16'h800;
   localparam addr_t ADDR_PORT_CNT = 16'hA00;
   localparam addr_t ADDR_NI_CNT = 16'hB00;
+  localparam addr_t ADDR_PWR_CNT = 16'hC00;
 
   localparam word_t ID_VALUE = 32'h434B_0100;
   localparam logic [MSG_LEN_W-1:0] EAGER_MAX_RESET = MSG_LEN_W'(4096);
 
   localparam int unsigned LINK_CNTS = 8;
   localparam int unsigned PORT_CNTS = 3;
-  localparam int unsigned NI_CNTS = 10;
-  localparam int unsigned IRQ_SOURCES = 12;
+  localparam int unsigned NI_CNTS = 13;
+  localparam int unsigned PWR_CNTS = 3;
+  localparam int unsigned IRQ_SOURCES = 13;
   localparam int unsigned MAX_WINDOW = 16;
   localparam int unsigned MAX_RING = 32;
 
@@ -76,7 +83,8 @@ module ck_csr
     IRQ_NACK_SENT     = 4'd8,
     IRQ_WRITE_ERROR   = 4'd9,
     IRQ_SEQ_GAP       = 4'd10,
-    IRQ_RX_TIMEOUT    = 4'd11
+    IRQ_RX_TIMEOUT    = 4'd11,
+    IRQ_WAKE_ERROR    = 4'd12
   } irq_bit_e;
 
   // Byte lanes of a write merged into the old register image.
@@ -155,11 +163,13 @@ module ck_csr
   logic link_cnt_hit;
   logic port_cnt_hit;
   logic ni_cnt_hit;
+  logic pwr_cnt_hit;
   addr_t sconn_offset;
   addr_t rconn_offset;
   addr_t link_offset;
   addr_t port_offset;
   addr_t ni_offset;
+  addr_t pwr_offset;
   logic [CONN_W-1:0] sconn_index;
   logic [CONN_W-1:0] rconn_index;
   logic [2:0] link_index;
@@ -167,6 +177,8 @@ module ck_csr
   logic [2:0] port_index;
   logic [1:0] port_cnt_index;
   logic [3:0] ni_cnt_index;
+  logic [2:0] pwr_index;
+  logic [1:0] pwr_cnt_index;
 
   assign sel_node = addr == ADDR_NODE;
   assign sel_ring = addr == ADDR_RING;
@@ -186,6 +198,7 @@ module ck_csr
   assign link_offset = addr - ADDR_LINK_CNT;
   assign port_offset = addr - ADDR_PORT_CNT;
   assign ni_offset = addr - ADDR_NI_CNT;
+  assign pwr_offset = addr - ADDR_PWR_CNT;
 
   assign sconn_hit = addr >= ADDR_SCONN && sconn_offset < addr_t'(8 * CFG.send_conns);
   assign rconn_hit = addr >= ADDR_RCONN && rconn_offset < addr_t'(8 * CFG.recv_conns);
@@ -193,6 +206,8 @@ module ck_csr
   assign port_cnt_hit = addr >= ADDR_PORT_CNT && port_offset < addr_t'(16 * NUM_PORTS)
       && port_offset[3:2] < 2'(PORT_CNTS);
   assign ni_cnt_hit = addr >= ADDR_NI_CNT && ni_offset < addr_t'(4 * NI_CNTS);
+  assign pwr_cnt_hit = addr >= ADDR_PWR_CNT && pwr_offset < addr_t'(16 * NUM_PORTS)
+      && pwr_offset[3:2] < 2'(PWR_CNTS);
 
   assign sconn_index = sconn_offset[CONN_W+2:3];
   assign rconn_index = rconn_offset[CONN_W+2:3];
@@ -201,6 +216,71 @@ module ck_csr
   assign port_index = port_offset[6:4];
   assign port_cnt_index = port_offset[3:2];
   assign ni_cnt_index = ni_offset[5:2];
+  assign pwr_index = pwr_offset[6:4];
+  assign pwr_cnt_index = pwr_offset[3:2];
+
+  // CLOCK GATES
+  // Connection tables and counters stay on for the whole idle time, so their clocks run only in
+  // a cycle that writes them or brings an event.
+  logic sconn_clk;
+  logic rconn_clk;
+  logic link_cnt_clk;
+  logic port_cnt_clk;
+  logic ni_cnt_clk;
+  logic pwr_cnt_clk;
+  logic sconn_clk_en;
+  logic rconn_clk_en;
+  logic link_cnt_clk_en;
+  logic port_cnt_clk_en;
+  logic ni_cnt_clk_en;
+  logic pwr_cnt_clk_en;
+  logic any_write;
+
+  assign any_write = write_strb != '0;
+  assign sconn_clk_en = sconn_hit && any_write;
+  assign rconn_clk_en = rconn_hit && any_write;
+
+  ck_clock_gate u_sconn_gate (
+      .clk        (clk),
+      .enable     (sconn_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (sconn_clk)
+  );
+
+  ck_clock_gate u_rconn_gate (
+      .clk        (clk),
+      .enable     (rconn_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (rconn_clk)
+  );
+
+  ck_clock_gate u_link_cnt_gate (
+      .clk        (clk),
+      .enable     (link_cnt_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (link_cnt_clk)
+  );
+
+  ck_clock_gate u_port_cnt_gate (
+      .clk        (clk),
+      .enable     (port_cnt_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (port_cnt_clk)
+  );
+
+  ck_clock_gate u_ni_cnt_gate (
+      .clk        (clk),
+      .enable     (ni_cnt_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (ni_cnt_clk)
+  );
+
+  ck_clock_gate u_pwr_cnt_gate (
+      .clk        (clk),
+      .enable     (pwr_cnt_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (pwr_cnt_clk)
+  );
 
   // CONFIGURATION REGISTERS
   ck_xyz_t here_q;
@@ -282,6 +362,7 @@ module ck_csr
   assign ni_cfg.eager_max      = eager_max_q;
   assign ni_cfg.msg_timeout    = msg_timeout_q;
   assign link_enable           = link_enable_q;
+  assign pwr_cfg.idle          = pwr_idle_q;
 
   // CONNECTION RESETS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -321,7 +402,7 @@ module ck_csr
     assign dst_write = sconn_hit && sconn_index == CONN_W'(conn) && !addr[2];
     assign cfg_write = sconn_hit && sconn_index == CONN_W'(conn) && addr[2];
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge sconn_clk or negedge rst_n) begin
       if (!rst_n) begin
         sconn[conn] <= '0;
       end else begin
@@ -361,7 +442,7 @@ module ck_csr
     assign src_write = rconn_hit && rconn_index == CONN_W'(conn) && !addr[2];
     assign cfg_write = rconn_hit && rconn_index == CONN_W'(conn) && addr[2];
 
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge rconn_clk or negedge rst_n) begin
       if (!rst_n) begin
         rconn[conn] <= '0;
       end else begin
@@ -383,6 +464,7 @@ module ck_csr
   logic [NUM_LINKS-1:0][LINK_CNTS-1:0] link_pulse;
   logic [NUM_PORTS-1:0][PORT_CNTS-1:0] port_pulse;
   logic [NI_CNTS-1:0][1:0] ni_count_inc;
+  logic [NUM_PORTS-1:0][PWR_CNTS-1:0] pwr_pulse;
   logic [IRQ_SOURCES-1:0] irq_pulse;
 
   always_comb begin
@@ -403,6 +485,9 @@ module ck_csr
         router_evt[port].stall, router_evt[port].escape_entry, router_evt[port].flit_out
       };
     end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      pwr_pulse[port] = {pwr_evt[port].wake_error, pwr_evt[port].wake, pwr_evt[port].entry};
+    end
     ni_count_inc = '0;
     ni_count_inc[0] = {1'b0, inject_evt.cmd_error};
     ni_count_inc[1] = {1'b0, inject_evt.pkt_injected};
@@ -414,6 +499,9 @@ module ck_csr
     ni_count_inc[7] = {1'b0, eject_evt.write_error};
     ni_count_inc[8] = {1'b0, eject_evt.seq_gap};
     ni_count_inc[9] = {1'b0, eject_evt.timeout};
+    ni_count_inc[10] = {1'b0, eject_evt.rts_received};
+    ni_count_inc[11] = {1'b0, eject_evt.data_drop};
+    ni_count_inc[12] = {1'b0, inject_evt.cts_drop};
 
     irq_pulse = '0;
     for (int link = 0; link < NUM_LINKS; link++) begin
@@ -422,15 +510,23 @@ module ck_csr
       irq_pulse[IRQ_RETRAIN] |= link_evt[link].retrain;
       irq_pulse[IRQ_LOST_WORD] |= link_evt[link].lost_word;
     end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      irq_pulse[IRQ_WAKE_ERROR] |= pwr_evt[port].wake_error;
+    end
     irq_pulse[IRQ_CMD_ERROR]   = inject_evt.cmd_error;
     irq_pulse[IRQ_READ_ERROR]  = inject_evt.read_error;
     irq_pulse[IRQ_TX_TIMEOUT]  = inject_evt.timeout;
-    irq_pulse[IRQ_DROP_PKT]    = eject_evt.drop_pkt;
+    irq_pulse[IRQ_DROP_PKT]    = eject_evt.drop_pkt || inject_evt.cts_drop;
     irq_pulse[IRQ_NACK_SENT]   = eject_evt.nack_sent;
     irq_pulse[IRQ_WRITE_ERROR] = eject_evt.write_error;
     irq_pulse[IRQ_SEQ_GAP]     = eject_evt.seq_gap;
     irq_pulse[IRQ_RX_TIMEOUT]  = eject_evt.timeout;
   end
+
+  assign link_cnt_clk_en = link_pulse != '0 || (link_cnt_hit && any_write);
+  assign port_cnt_clk_en = port_pulse != '0 || (port_cnt_hit && any_write);
+  assign ni_cnt_clk_en = ni_count_inc != '0 || (ni_cnt_hit && any_write);
+  assign pwr_cnt_clk_en = pwr_pulse != '0 || (pwr_cnt_hit && any_write);
 
   // INTERRUPT
   // A source event in the cycle of a clearing write keeps its bit set.
@@ -449,6 +545,7 @@ module ck_csr
   word_t [NUM_LINKS-1:0][LINK_CNTS-1:0] link_count;
   word_t [NUM_PORTS-1:0][PORT_CNTS-1:0] port_count;
   word_t [NI_CNTS-1:0] ni_count;
+  word_t [NUM_PORTS-1:0][PWR_CNTS-1:0] pwr_count;
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link_cnt
     for (genvar kind = 0; kind < LINK_CNTS; kind++) begin : g_kind
@@ -458,7 +555,7 @@ module ck_csr
           ? write_strb : '0;
 
       ck_csr_counter u_counter (
-          .clk        (clk),
+          .clk        (link_cnt_clk),
           .rst_n      (rst_n),
           .clear_bytes(clear_bytes),
           .increment  ({1'b0, link_pulse[link][kind]}),
@@ -475,7 +572,7 @@ module ck_csr
           ? write_strb : '0;
 
       ck_csr_counter u_counter (
-          .clk        (clk),
+          .clk        (port_cnt_clk),
           .rst_n      (rst_n),
           .clear_bytes(clear_bytes),
           .increment  ({1'b0, port_pulse[port][kind]}),
@@ -490,7 +587,7 @@ module ck_csr
     assign clear_bytes = ni_cnt_hit && ni_cnt_index == 4'(kind) ? write_strb : '0;
 
     ck_csr_counter u_counter (
-        .clk        (clk),
+        .clk        (ni_cnt_clk),
         .rst_n      (rst_n),
         .clear_bytes(clear_bytes),
         .increment  (ni_count_inc[kind]),
@@ -498,13 +595,35 @@ module ck_csr
     );
   end
 
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pwr_cnt
+    for (genvar kind = 0; kind < PWR_CNTS; kind++) begin : g_kind
+      logic [3:0] clear_bytes;
+
+      assign clear_bytes = pwr_cnt_hit && pwr_index == 3'(port) && pwr_cnt_index == 2'(kind)
+          ? write_strb : '0;
+
+      ck_csr_counter u_counter (
+          .clk        (pwr_cnt_clk),
+          .rst_n      (rst_n),
+          .clear_bytes(clear_bytes),
+          .increment  ({1'b0, pwr_pulse[port][kind]}),
+          .value      (pwr_count[port][kind])
+      );
+    end
+  end
+
   // READ MUX
   word_t link_status_word;
+  word_t pwr_status_word;
 
   always_comb begin
     link_status_word = '0;
     for (int link = 0; link < NUM_LINKS; link++) begin
       link_status_word[3*link+:3] = {link_status[link].partner_fresh, link_status[link].state};
+    end
+    pwr_status_word = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      pwr_status_word[4*port+:$bits(ck_pwr_state_e)] = pwr_state[port];
     end
   end
 
@@ -526,6 +645,7 @@ module ck_csr
       sel_sconn_reset:          read_word = '0;
       sel_rconn_reset:          read_word = '0;
       sel_pwr_idle:             read_word = word_t'(pwr_idle_q);
+      addr == ADDR_PWR_STATUS:  read_word = pwr_status_word;
       sconn_hit: begin
         if (addr[2]) begin
           read_word = {
@@ -550,6 +670,7 @@ module ck_csr
       link_cnt_hit:             read_word = link_count[link_index][link_cnt_index];
       port_cnt_hit:             read_word = port_count[port_index][port_cnt_index];
       ni_cnt_hit:               read_word = ni_count[ni_cnt_index];
+      pwr_cnt_hit:              read_word = pwr_count[pwr_index][pwr_cnt_index];
       default:                  read_hit = 1'b0;
     endcase
   end

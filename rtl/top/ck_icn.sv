@@ -54,6 +54,19 @@ module ck_icn
   ck_inject_evt_t                                                      inject_evt;
   ck_eject_evt_t                                                       eject_evt;
 
+  // POWER
+  ck_pwr_cfg_t                                                         pwr_cfg;
+  ck_pwr_state_e   [     NUM_PORTS-1:0]                                pwr_state;
+  ck_pwr_evt_t     [     NUM_PORTS-1:0]                                pwr_evt;
+  ck_link_pwr_t    [     NUM_LINKS-1:0]                                link_pwr;
+  ck_link_pwr_ctl_t[     NUM_LINKS-1:0]                                link_pwr_ctl;
+  logic            [     NUM_PORTS-1:0]                                port_clk_en;
+  logic                                                                alloc_clk_en;
+  logic            [     NUM_PORTS-1:0]                                out_demand;
+  logic            [     NUM_PORTS-1:0]                                in_empty;
+  logic                                                                inject_idle;
+  logic                                                                eject_idle;
+
   // ROUTER PORTS
   logic            [     NUM_PORTS-1:0]                                in_valid;
   ck_flit_t        [     NUM_PORTS-1:0]                                in_flit;
@@ -104,7 +117,29 @@ module ck_icn
       .router_evt     (router_evt),
       .inject_evt     (inject_evt),
       .eject_evt      (eject_evt),
+      .pwr_cfg        (pwr_cfg),
+      .pwr_state      (pwr_state),
+      .pwr_evt        (pwr_evt),
       .irq            (irq)
+  );
+
+  // POWER MANAGER
+  ck_pwr #(
+      .CFG(CFG)
+  ) u_pwr (
+      .clk         (clk),
+      .rst_n       (rst_n_sync),
+      .cfg         (pwr_cfg),
+      .out_demand  (out_demand),
+      .in_empty    (in_empty),
+      .port_clk_en (port_clk_en),
+      .alloc_clk_en(alloc_clk_en),
+      .link_pwr    (link_pwr),
+      .link_pwr_ctl(link_pwr_ctl),
+      .inject_idle (inject_idle),
+      .eject_idle  (eject_idle),
+      .state       (pwr_state),
+      .evt         (pwr_evt)
   );
 
   // LINKS
@@ -130,6 +165,8 @@ module ck_icn
         .rx_free_valid(in_free_valid[link]),
         .rx_free_vc   (in_free_vc[link]),
         .rx_occupancy (in_occupancy[link]),
+        .pwr_ctl      (link_pwr_ctl[link]),
+        .pwr          (link_pwr[link]),
         .evt          (link_evt[link])
     );
   end
@@ -158,6 +195,10 @@ module ck_icn
       .out_restart   (out_restart),
       .out_load      (out_load),
       .out_load_count(out_load_count),
+      .port_clk_en   (port_clk_en),
+      .alloc_clk_en  (alloc_clk_en),
+      .out_demand    (out_demand),
+      .in_empty      (in_empty),
       .evt           (router_evt)
   );
 
@@ -192,7 +233,8 @@ module ck_icn
       .scpl_valid     (scpl_valid),
       .scpl_ready     (scpl_ready),
       .scpl           (scpl),
-      .evt            (inject_evt)
+      .evt            (inject_evt),
+      .idle           (inject_idle)
   );
 
   // EJECTION
@@ -226,7 +268,8 @@ module ck_icn
       .scpl           (scpl),
       .cpl_req        (cpl_req),
       .cpl_rsp        (cpl_rsp),
-      .evt            (eject_evt)
+      .evt            (eject_evt),
+      .idle           (eject_idle)
   );
 
   // AXI MASTER
