@@ -5,13 +5,19 @@ The faults are deliberate test bugs. Each is applied to a copy of the repository
 build/mutants/, never to the product. A survivor passes only with a waiver; one whose open
 column names the missing test is reported as a known issue.
 """
+import argparse
+import collections
 import concurrent.futures
 import csv
+import glob
+import json
 import os
 import re
 import shutil
 import subprocess
 import sys
+
+import run_tests
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -78,26 +84,37 @@ def read_table():
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        handle.write(HEADER)
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
 def draw():
+    """Draws each unit's share that the table does not hold yet, on lines not used before."""
     rows = read_table()
-    drawn_units = {row["unit"] for row in rows}
     with open(UNITS) as handle:
         units = [line.split("\t") for line in handle.read().splitlines()
                  if line and not line.startswith("#")]
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    taken = {(row["file"], row["old"]) for row in rows}
     for unit, share, test, *files in units:
-        if unit in drawn_units:
-            continue
         share = int(share)
+        held = collections.Counter(row["class"] for row in rows if row["unit"] == unit)
+        wanted = {"control": (share + 1) // 2 - held["control"], "data": share // 2 - held["data"]}
+        if sum(held.values()) >= share:
+            continue
         pool = {"control": [], "data": []}
         for path in files:
             with open(os.path.join(ROOT, path)) as handle:
                 body = handle.read().split("// ASSERTIONS")[0].splitlines()
             for number, line in enumerate(body, 1):
-                if candidate(line):
+                if candidate(line) and (path, line.strip()) not in taken:
                     kind = "control" if CONTROL.search(line) else "data"
                     pool[kind].append(f"{path}:{number}")
-        wanted = {"control": (share + 1) // 2, "data": share // 2}
+        wanted = {kind: max(0, count) for kind, count in wanted.items()}
         if len(pool["data"]) < wanted["data"]:
             wanted["control"] += wanted["data"] - len(pool["data"])
             wanted["data"] = len(pool["data"])
@@ -111,66 +128,123 @@ def draw():
                                  operator=operator, old=old.strip(), new=new.strip(), test=test,
                                  waiver="", open="", **{"class": kind}))
                 next_id += 1
-    with open(TABLE, "w", newline="") as handle:
-        handle.write(HEADER)
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
-        writer.writeheader()
-        writer.writerows(rows)
+    write_table(rows)
     print(f"{len(rows)} mutants in {os.path.relpath(TABLE, ROOT)}")
 
 
-def run_one(row):
+def locate(row, lines):
+    """Finds the row's old text where line numbers have moved; returns the line and a note."""
+    recorded = int(row["line"])
+    if 0 < recorded <= len(lines) and lines[recorded - 1].strip() == row["old"]:
+        return recorded, ""
+    matches = [number for number, line in enumerate(lines, 1) if line.strip() == row["old"]]
+    if not matches:
+        return None, "line gone"
+    nearest = min(matches, key=lambda number: abs(number - recorded))
+    if len(matches) > 1:
+        return nearest, (f"line {recorded} moved, {len(matches)} matches, took the nearest "
+                         f"at {nearest}")
+    return nearest, f"line {recorded} moved to {nearest}"
+
+
+def run_one(session, row, tests, baseline):
     copy = os.path.join(WORK, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.read().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
+    number, note = locate(row, lines)
+    if number is None:
+        return "line gone", note
+    row["line"] = str(number)
+    index = number - 1
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    result = subprocess.run([sys.executable, "scripts/run_tests.py", "--jobs", "2", "--tests",
-                             f"^{row['test']}$"], cwd=copy, capture_output=True, text=True)
-    output = result.stdout
-    if "BUILD FAILED" in output:
-        return row, "build failed"
-    if "WALL-CLOCK TIMEOUT" in open(os.path.join(copy, "build", "sim", "logs",
-                                                 row["test"] + ".log")).read():
-        return row, "wall-clock timeout"
-    if "no tests matched" in output:
-        return row, "no such test"
-    return row, "killed" if result.returncode != 0 else "survived"
+
+    test = tests.get(row["test"])
+    if test is None:
+        return "no such test", note
+    if session.binary(test["bench"]) is None:
+        return "baseline build failed", note
+    binary, _ = run_tests.build(session.cores, copy, test["bench"],
+                                base=run_tests.bench_dir(ROOT, test["bench"]))
+    if binary is None:
+        return "build failed", note
+
+    # A fault counts as killed only where the unmodified design passes the same test.
+    timeout = session.timeout
+    if row["test"] in baseline:
+        result = baseline[row["test"]].result()
+        if not result["passed"]:
+            return "baseline fails its test", note
+        timeout = max(120, 5 * result["seconds"])
+    elif row["test"] in session.durations:
+        timeout = max(120, 5 * session.durations[row["test"]])
+    result = run_tests.run_test(session.cores, copy, test, binary, timeout)
+    if result["timeout"]:
+        return "wall-clock timeout", note
+    return ("survived" if result["passed"] else "killed"), note
 
 
-def run():
-    rows = read_table()
+def run(ids, jobs, with_tests):
+    table = read_table()
+    rows = [row for row in table if not ids or row["id"] in ids]
     if not rows:
         print("no mutants drawn")
         print("0 passed, 1 failed")
         return 1
+    tests = {test["name"]: test for test in run_tests.all_tests()}
+    tests_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(2 * (len(tests) + len(rows)) + 8) as pool:
+        # Without the tests, the benches of the last make test serve as the baseline.
+        session = run_tests.Session(run_tests.Cores(jobs), pool, 900, keep_builds=not with_tests)
+        session.durations = {}
+        durations_file = os.path.join(ROOT, "build", "sim", "durations.json")
+        if os.path.exists(durations_file) and not with_tests:
+            with open(durations_file) as handle:
+                session.durations = json.load(handle)
+        baseline = run_tests.start(session, list(tests.values())) if with_tests else {}
+        outcomes = [pool.submit(run_one, session, row, tests, baseline) for row in rows]
+        if with_tests:
+            tests_failed = run_tests.report(list(tests.values()), baseline)
+        outcomes = [future.result() for future in outcomes]
+
     passed = failed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(4) as pool:
-        for row, outcome in pool.map(run_one, rows):
-            note = ""
-            if outcome == "killed":
-                passed += 1
-            elif outcome == "survived" and row.get("waiver"):
-                passed += 1
-                note = f" (waived: {row['waiver']})"
-            elif outcome == "survived" and row.get("open"):
-                known += 1
-                note = f" (known issue: {row['open']})"
-            else:
-                failed += 1
-            print(f"{row['id']} {row['unit']:10} {row['file']}:{row['line']} {outcome}{note}")
+    for row, (outcome, moved) in zip(rows, outcomes):
+        note = f" ({moved})" if moved else ""
+        if outcome == "killed":
+            passed += 1
+        elif outcome == "survived" and row.get("waiver"):
+            passed += 1
+            note += f" (waived: {row['waiver']})"
+        elif outcome == "survived" and row.get("open"):
+            known += 1
+            note += f" (known issue: {row['open']})"
+        else:
+            failed += 1
+        print(f"{row['id']} {row['unit']:10} {row['file']}:{row['line']} {outcome}{note}")
+
+    # Moved lines are written back, so the table follows the design.
+    if any(moved and outcome != "line gone" for outcome, moved in outcomes):
+        write_table(table)
     print(f"{known} survivors listed as known issues")
     print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    return 0 if failed == 0 and tests_failed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("ids", nargs="*", help="rows to run, all when none are given")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--with-tests", action="store_true",
+                        help="also run every test, on the same cores, as the baseline")
+    args = parser.parse_args()
+    return draw() if args.command == "draw" else run(args.ids, args.jobs, args.with_tests)
 
 
 if __name__ == "__main__":
-    sys.exit({"draw": draw, "run": run}[sys.argv[1]]())
+    sys.exit(main())

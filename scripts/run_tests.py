@@ -1,133 +1,319 @@
 #!/usr/bin/env python3
-"""Build and run the Verilator testbenches named in dv/*/tests.list."""
+"""Build each Verilator testbench once and run the tests of dv/*/tests.list in parallel."""
 import argparse
+import collections
 import concurrent.futures
+import contextlib
+import filecmp
 import glob
+import json
 import os
 import re
+import shlex
+import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-BUILD = os.environ.get("SIM_BUILD", os.path.join(ROOT, "build", "sim"))
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", "4",
-    # The testbenches' timing processes become single functions of 100,000 lines or more,
-    # which gcc takes over half an hour to optimize, so the C++ is built without optimization.
-    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2", "--verilate-jobs", "1",
+    # One object per generated file, so a planted fault recompiles only the files it changes
+    "--output-groups", "0",
 ]
+# The testbenches' timing processes become single functions of 100,000 lines or more,
+# which gcc takes over half an hour to optimize, so the C++ is built without optimization
+# unless a folder's build.flags asks for it (its -MAKEFLAGS come later and win).
+MAKE_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 
 
-def read_lists(pattern):
+class Cores:
+    """Hands out the machine's cores in request order; a job waits for all the cores it uses."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.queue = collections.deque()
+        self.condition = threading.Condition()
+
+    @contextlib.contextmanager
+    def take(self, weight):
+        weight = max(1, min(weight, self.count))
+        ticket = object()
+        with self.condition:
+            self.queue.append(ticket)
+            self.condition.wait_for(lambda: self.queue[0] is ticket and self.free >= weight)
+            self.queue.popleft()
+            self.free -= weight
+            self.condition.notify_all()
+        try:
+            yield
+        finally:
+            with self.condition:
+                self.free += weight
+                self.condition.notify_all()
+
+    def run(self, weight, command, **options):
+        with self.take(weight):
+            return subprocess.run(command, **options)
+
+
+# TEST LISTS
+def read_list(path, pattern):
     tests = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.list"))):
-        with open(path) as handle:
-            for number, line in enumerate(handle, 1):
-                line = line.split("#", 1)[0].strip()
-                if not line:
-                    continue
-                fields = line.split()
-                if len(fields) < 3:
-                    sys.exit(f"{path}:{number}: expected name, top and file list")
-                name, top, filelist = fields[:3]
-                rest = fields[3:]
-                xfail = "xfail" in rest
-                plusargs = [arg for arg in rest if arg != "xfail"]
-                if pattern and not re.search(pattern, name):
-                    continue
-                tests.append(dict(name=name, top=top, filelist=filelist, xfail=xfail,
-                                  plusargs=plusargs))
+    folder = os.path.relpath(os.path.dirname(path), ROOT)
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) < 3:
+                sys.exit(f"{path}:{number}: expected name, top and file list")
+            name, top, filelist = fields[:3]
+            if pattern and not re.search(pattern, name):
+                continue
+            tests.append(dict(name=name, bench=(folder, top, filelist), xfail="xfail" in fields[3:],
+                              plusargs=[arg for arg in fields[3:] if arg != "xfail"]))
     return tests
 
 
-def build(key):
-    top, filelist = key
-    obj = os.path.join(BUILD, f"{top}__{os.path.basename(filelist).replace('.f', '')}")
-    os.makedirs(obj, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-f", filelist, "--Mdir", obj,
-           "-o", "sim"]
-    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    with open(os.path.join(obj, "build.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    return key, result.returncode == 0, os.path.join(obj, "sim"), result.stderr[-3000:]
+def bench_flags(root, bench):
+    """Extra Verilator arguments of the bench's folder, and its make variables and threads."""
+    path = os.path.join(root, bench[0], "build.flags")
+    flags = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                flags += shlex.split(line, comments=True)
+    make = list(MAKE_FLAGS)
+    threads = 1
+    for index, flag in enumerate(flags[:-1]):
+        if flag in ("-MAKEFLAGS", "--MAKEFLAGS"):
+            make += shlex.split(flags[index + 1])
+        if flag in ("--threads", "-threads"):
+            threads = int(flags[index + 1])
+    return flags, make, threads
 
 
-def run(test, binary, timeout):
+def bench_dir(root, bench):
+    folder, top, filelist = bench
+    name = f"{os.path.basename(folder)}__{top}__{os.path.basename(filelist).replace('.f', '')}"
+    return os.path.join(root, "build", "sim", name)
+
+
+# BUILD
+def reuse_objects(base, obj):
+    """Copy the baseline's objects whose C++ is unchanged, so make compiles only the rest.
+
+    Every header must match, because a changed header can change any object.
+    """
+    def same(name):
+        return (os.path.exists(os.path.join(base, name))
+                and filecmp.cmp(os.path.join(base, name), os.path.join(obj, name), shallow=False))
+
+    if not os.path.isdir(base) or not all(same(name) for name in os.listdir(obj)
+                                          if name.endswith(".h")):
+        return 0
+    # Verilator output is dated back, so that the copies are newer and make keeps them.
+    stamp = time.time() - 5
+    for name in os.listdir(obj):
+        os.utime(os.path.join(obj, name), (stamp - 5, stamp - 5))
+    copied = 0
+    for name in os.listdir(base):
+        if name.endswith(".gch"):
+            source, offset = name.split(".h.")[0] + ".h", 0
+        elif name.endswith((".o", ".d")):
+            source, offset = name[:-2] + ".cpp", 1
+        else:
+            continue
+        # Objects of the Verilator runtime have no source here and depend on the flags only.
+        if os.path.exists(os.path.join(obj, source)) and not same(source):
+            continue
+        shutil.copy2(os.path.join(base, name), os.path.join(obj, name))
+        os.utime(os.path.join(obj, name), (stamp + offset, stamp + offset))
+        copied += 1
+    return copied
+
+
+def build(cores, root, bench, base=None):
+    """Verilate and compile one testbench under root; returns the binary or None and a log.
+
+    With a baseline build, only the C++ that differs from it is compiled.
+    """
+    folder, top, filelist = bench
+    obj = bench_dir(root, bench)
+    shutil.rmtree(obj, ignore_errors=True)
+    os.makedirs(obj)
+    flags, make, _ = bench_flags(root, bench)
+    # The largest testbench sets the critical path, so a compile takes half the cores.
+    jobs = max(2, cores.count // 2)
+    verilate = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", " ".join(MAKE_FLAGS), *flags,
+                "--top-module", top, "-f", filelist, "--Mdir", obj, "-o", "sim"]
+    # Verilator builds the blocks of a hierarchical verilation itself.
+    hierarchical = "--hierarchical" in flags
+    if hierarchical:
+        verilate += ["--build", "--build-jobs", str(jobs)]
+    log = os.path.join(obj, "build.log")
+    with open(log, "w") as handle:
+        result = cores.run(jobs if hierarchical else 1, verilate, cwd=root, stdout=handle,
+                           stderr=subprocess.STDOUT)
+        if result.returncode == 0 and not hierarchical:
+            if base:
+                handle.write(f"reused {reuse_objects(base, obj)} objects of {base}\n")
+                handle.flush()
+            compile_ = ["make", "-C", obj, "-f", f"V{top}.mk", "-j", str(jobs), *make]
+            result = cores.run(jobs, compile_, cwd=root, stdout=handle,
+                               stderr=subprocess.STDOUT)
+    binary = os.path.join(obj, "sim")
+    if result.returncode != 0 or not os.path.exists(binary):
+        return None, log
+    return binary, log
+
+
+# RUN
+def run_test(cores, root, test, binary, timeout):
     seed = 1
     for arg in test["plusargs"]:
         match = re.match(r"\+seed=(\d+)", arg)
         if match:
             seed = int(match.group(1))
-    cmd = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", *test["plusargs"]]
-    log = os.path.join(BUILD, "logs", test["name"] + ".log")
+    command = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", *test["plusargs"]]
+    log = os.path.join(root, "build", "sim", "logs", test["name"] + ".log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
-    try:
-        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        output = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as error:
-        output = (error.stdout or b"").decode(errors="replace") + "\nWALL-CLOCK TIMEOUT\n"
-        code = -1
+    threads = bench_flags(root, test["bench"])[2]
+    with cores.take(threads):
+        begin = time.time()
+        try:
+            result = subprocess.run(command, cwd=root, capture_output=True, text=True,
+                                    timeout=timeout)
+            output = result.stdout + result.stderr
+            code = result.returncode
+        except subprocess.TimeoutExpired as error:
+            output = (error.stdout or b"").decode(errors="replace") + "\nWALL-CLOCK TIMEOUT\n"
+            code = -1
+        seconds = time.time() - begin
     with open(log, "w") as handle:
         handle.write(output)
     passed = (code == 0 and "TEST PASSED" in output and "%Error" not in output
               and "Assertion failed" not in output)
-    return test, passed, log, output
+    return dict(passed=passed, log=log, seconds=seconds, timeout="WALL-CLOCK TIMEOUT" in output)
+
+
+class Session:
+    """Builds each bench once and runs tests, all on one pool of threads and cores."""
+
+    def __init__(self, cores, pool, timeout, keep_builds=False):
+        self.cores = cores
+        self.pool = pool
+        self.timeout = timeout
+        self.keep_builds = keep_builds
+        self.builds = {}
+        self.lock = threading.Lock()
+
+    def binary(self, bench):
+        """The bench's binary, or None when it does not build; waits for the build."""
+        with self.lock:
+            if bench not in self.builds:
+                self.builds[bench] = self.pool.submit(self._build, bench)
+            future = self.builds[bench]
+        return future.result()
+
+    def _build(self, bench):
+        existing = os.path.join(bench_dir(ROOT, bench), "sim")
+        if self.keep_builds and os.path.exists(existing):
+            return existing
+        binary, log = build(self.cores, ROOT, bench)
+        if binary is None:
+            with open(log) as handle:
+                print(f"BUILD FAILED {bench[1]} ({bench[2]})\n{handle.read()[-3000:]}",
+                      flush=True)
+        return binary
+
+    def test(self, test):
+        return self.pool.submit(self._test, test)
+
+    def _test(self, test):
+        binary = self.binary(test["bench"])
+        if binary is None:
+            return dict(passed=False, log="build failed", seconds=0, timeout=False)
+        return run_test(self.cores, ROOT, test, binary, self.timeout)
+
+
+def all_tests(pattern=""):
+    return [test for path in sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.list")))
+            for test in read_list(path, pattern)]
+
+
+def start(session, tests):
+    """Queues the builds, the benches with the most tests first, then the tests."""
+    counts = collections.Counter(test["bench"] for test in tests)
+    for bench, _ in counts.most_common():
+        with session.lock:
+            if bench not in session.builds:
+                session.builds[bench] = session.pool.submit(session._build, bench)
+    return {test["name"]: session.test(test) for test in tests}
+
+
+def report(tests, futures):
+    """Prints one line per test and the summary; returns the failure count."""
+    durations_file = os.path.join(ROOT, "build", "sim", "durations.json")
+    durations = {}
+    if os.path.exists(durations_file):
+        with open(durations_file) as handle:
+            durations = json.load(handle)
+    passed = failed = xfailed = 0
+    for test in tests:
+        result = futures[test["name"]].result()
+        seconds = f"{result['seconds']:.0f} s"
+        if result["passed"]:
+            durations[test["name"]] = round(result["seconds"], 1)
+        if test["xfail"]:
+            if result["passed"]:
+                failed += 1
+                print(f"XPASS {test['name']} ({seconds}, listed as a known failure; remove xfail)")
+            else:
+                xfailed += 1
+                print(f"XFAIL {test['name']} ({seconds}, known issue) {result['log']}")
+        elif result["passed"]:
+            passed += 1
+            print(f"PASS  {test['name']} ({seconds})")
+        else:
+            failed += 1
+            print(f"FAIL  {test['name']} ({seconds}) {result['log']}")
+    # Durations bound the planted-fault runs of a later make mutants.
+    os.makedirs(os.path.dirname(durations_file), exist_ok=True)
+    with open(durations_file, "w") as handle:
+        json.dump(durations, handle, indent=1, sort_keys=True)
+    print(f"{xfailed} known failures (xfail), listed in the README")
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return failed
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", default="", help="regular expression on test names")
+    parser.add_argument("--list", help="one list file instead of dv/*/tests.list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
-    tests = read_lists(args.tests)
+    if args.list:
+        tests = read_list(os.path.abspath(args.list), args.tests)
+    else:
+        tests = all_tests(args.tests)
     if not tests:
         print("no tests matched")
         print("0 passed, 1 failed")
         return 1
 
-    keys = sorted({(test["top"], test["filelist"]) for test in tests})
-    binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-        for key, ok, binary, log in pool.map(build, keys):
-            binaries[key] = binary if ok else None
-            if not ok:
-                print(f"BUILD FAILED {key[0]} ({key[1]})\n{log}")
-
-    passed = failed = xfailed = xpassed = 0
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = []
-        for test in tests:
-            binary = binaries[(test["top"], test["filelist"])]
-            if binary is None:
-                futures.append(None)
-            else:
-                futures.append(pool.submit(run, test, binary, args.timeout))
-        for test, future in zip(tests, futures):
-            if future is None:
-                ok, log = False, "build failed"
-            else:
-                _, ok, log, _ = future.result()
-            if test["xfail"]:
-                if ok:
-                    xpassed += 1
-                    print(f"XPASS {test['name']} (listed as a known failure; remove xfail)")
-                    failed += 1
-                else:
-                    xfailed += 1
-                    print(f"XFAIL {test['name']} (known issue) {log}")
-                continue
-            if ok:
-                passed += 1
-                print(f"PASS  {test['name']}")
-            else:
-                failed += 1
-                print(f"FAIL  {test['name']} {log}")
-    print(f"{xfailed} known failures (xfail), listed in the README")
-    print(f"{passed} passed, {failed} failed")
+    begin = time.time()
+    with concurrent.futures.ThreadPoolExecutor(2 * len(tests) + 8) as pool:
+        session = Session(Cores(args.jobs), pool, args.timeout)
+        failed = report(tests, start(session, tests))
+    print(f"{time.time() - begin:.0f} s on {args.jobs} cores")
     return 0 if failed == 0 else 1
 
 

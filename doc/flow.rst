@@ -1,0 +1,98 @@
+Implementation and test flow
+============================
+
+Synthesis
+---------
+
+``make synth`` runs the stock OpenROAD flow scripts (``$FLOW_HOME``) on the full-size ``ck_icn``
+for ASAP7 and then times the netlist with OpenSTA. The flow settings are in ``syn/config.mk`` and
+the constraints in ``syn/constraints.sdc``. The flow's outputs stay under ``build/synth``.
+
+- The design is read by the slang front end with ``CK_ASAP7_MACROS`` and ``CK_ASAP7_CELLS``, so
+  ``ck_ram_1rw`` maps to ``fakeram7_256x256`` and ``fakeram7_64x256`` and ``ck_clock_gate`` to
+  the ASAP7 integrated clock gate. ``syn/asap7_blackbox.sv`` declares their ports.
+- Synthesis is hierarchical. Modules above 2,000 gate equivalents keep their own netlist module,
+  which gives ABC smaller problems and keeps unit names in the netlist.
+- Timing is at the slow corner (``WC``). The fast corner (``BC``) is listed for layout.
+
+The constraints are one clock of 2,777 ps with 50 ps of uncertainty, and separate maximum and
+minimum delays on every other port:
+
+=================  ==========  ==========
+delay              maximum     minimum
+=================  ==========  ==========
+input              700 ps      50 ps
+output             700 ps      50 ps
+=================  ==========  ==========
+
+Inputs are driven by a ``BUFx2`` and outputs carry 4 fF.
+
+``syn/report.tcl`` prints the cells and area of each unit, the worst setup slack, and the worst
+path ending in each unit, with the full paths in ``build/synth/paths.rpt``. A unit without
+registers (``ck_xbar``) is reported by the worst path through its pins. The target fails if a
+section of the report is empty and also if setup slack is negative.
+
+We note three limits of timing before placement:
+
+- Recovery and removal checks are off, because the resets are not buffered before placement.
+- The clock is ideal.
+- ABC buffers a high-fanout net as a serial chain of ``BUFx2`` cells, which adds several hundred
+  picoseconds that a placed buffer tree would not.
+
+Power
+-----
+
+``make power`` estimates the power of one node with OpenSTA ``report_power`` on the synthesized
+netlist at the slow corner, once with traffic and once idle, and prints both totals, their ratio
+against the 10 % target and the share of SRAM macro leakage.
+
+The activity comes from a Verilator simulation that writes SAIF (``--trace-saif``). The
+OpenSTA version here annotates SAIF activity on top-level ports only, so
+``scripts/saif_activity.py`` lists the toggle rate and duty of every signal of the node, and
+``syn/power.tcl`` sets them on the outputs of the registers and macros, whose netlist names keep
+the RTL signal names. The rest of the logic gets activity propagated from these. The script
+prints the share of registers it annotated.
+
+The activity source is the two-node top testbench (node 0, ``syn/ck_power_dump.sv`` starts the
+dump after bring-up), with a traffic run and a run that is idle apart from three short messages.
+
+We note that the fake SRAM libraries charge a fixed energy on every clock edge of a macro,
+whether it is enabled or not, so an idle macro draws power until its clock is gated.
+
+Tests and planted faults
+------------------------
+
+``scripts/run_tests.py`` reads every ``dv/*/tests.list`` (or one list given with ``--list``, as
+``make torus`` does with ``dv/torus/long.list``). Each testbench is built once, and its tests
+start as soon as its build is done. Builds and tests share the machine's cores, handed out in
+request order, and a test of a testbench built with ``--threads N`` takes N cores.
+
+A folder's ``build.flags`` adds Verilator arguments to its testbenches, one or more per line,
+for example:
+
+.. code-block:: none
+
+   --threads 2
+   -O3
+   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+
+Without one, the C++ is built at ``-O0``, because gcc takes too long to optimize the timing
+processes of the testbenches.
+
+``scripts/mutants.py run`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the
+repository and runs the row's test there. A copy is verilated in full, but only the C++ files
+that differ from the unmodified build are compiled again. A fault is killed only when its test
+fails while the unmodified design passes it. A build error or a wall-clock time-out (five times
+the unmodified run, at least two minutes) is reported as a failure, never as a kill.
+
+``scripts/mutants.py draw`` adds the rows that a unit's share in ``dv/mutants/units.tsv`` still
+lacks, on lines that no row uses, so a unit that lands later, or a unit that lost a row, gets its
+rows without a change to the others.
+
+When a row's line no longer holds its old text, the runner looks for the text in the file. One
+match moves the row to that line and writes the new number into the table. Several matches take
+the nearest one and say so. No match reports the row as ``line gone``, and the row then leaves
+the table.
+
+``.ci/run`` runs lint and elab beside ``mutants.py run --with-tests``, which runs every test and
+every planted fault on the same cores, and ends with the total ``N passed, N failed``.

@@ -1,0 +1,53 @@
+#!/usr/bin/env python3
+"""Write the activity of every signal below one instance of a Verilator SAIF file.
+
+Usage: saif_activity.py IN OUT SCOPE, with SCOPE as a/b/c. Each line of OUT gives a signal
+by its path below SCOPE (u_router.g_input[0].u_ibuf.jn_slot[1]), its toggles per clock
+cycle and its duty. OpenSTA's read_saif annotates top-level ports only, so syn/power.tcl
+sets these figures on the register outputs, whose names keep the RTL signal names.
+"""
+import re
+import sys
+
+NET = re.compile(r"^\((\S+) \(T0 (\d+)\) \(T1 (\d+)\).*\(TC (\d+)\)\)$")
+
+
+def main():
+    source, target, scope = sys.argv[1:4]
+    wanted = scope.split("/")
+    path = []
+    signals = []
+    cycles = None
+    in_net = False
+    with open(source) as handle:
+        for line in handle:
+            text = line.strip()
+            if text.startswith("(INSTANCE "):
+                path.append(text.split(None, 1)[1])
+            elif text == "(NET":
+                in_net = True
+            elif text == ")":
+                if in_net:
+                    in_net = False
+                elif path:
+                    path.pop()
+            elif in_net and path[:len(wanted)] == wanted:
+                match = NET.match(text)
+                if not match:
+                    continue
+                name = match.group(1).replace("\\", "")
+                low, high, toggles = (int(match.group(index)) for index in (2, 3, 4))
+                full = ".".join(path[len(wanted):] + [name])
+                if full == "clk":
+                    cycles = toggles / 2
+                signals.append((full, toggles, high / max(1, low + high)))
+    if not cycles:
+        sys.exit(f"saif_activity: no clk in {scope} of {source}")
+    with open(target, "w") as out:
+        for full, toggles, duty in signals:
+            out.write(f"{full} {toggles / cycles:.6g} {duty:.4g}\n")
+    print(f"{scope}: {len(signals)} signals over {cycles:.0f} clock cycles")
+
+
+if __name__ == "__main__":
+    main()
