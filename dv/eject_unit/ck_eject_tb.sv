@@ -1545,6 +1545,22 @@ module ck_eject_tb;
     $finish;
   end
 
+  // NO-PROGRESS WATCHDOG
+  // A hang ends the test long before the global watchdog. Held ports count as progress.
+  localparam int STALL_LIMIT = 20_000;
+  longint unsigned last_progress = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || idle || hold_cpl || hold_resp || (ej_valid & ej_ready) != '0
+        || (axi_req.w_valid && axi_rsp.w_ready) || (cpl_req.valid && cpl_rsp.ready))
+      last_progress <= cycle;
+    else if (cycle - last_progress > STALL_LIMIT) begin
+      $display("%%Error: t=%0d no progress for %0d cycles", cycle, STALL_LIMIT);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
   initial begin
     #(2 * WATCHDOG);
     $display("%%Error: watchdog after %0d cycles", WATCHDOG);

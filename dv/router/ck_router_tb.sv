@@ -26,6 +26,8 @@ module ck_router_tb;
   bit traffic_stop;
   int seed;
   longint watchdog;
+  int stall_cycles;
+  localparam int STALL_LIMIT = 5000;  // far above the starvation bound of 2,221 cycles
 
   initial begin
     clk = 1'b0;
@@ -112,6 +114,15 @@ module ck_router_tb;
     if (cycle > watchdog) begin
       $display("ERROR cycle %0d: watchdog expired, %0d packets in flight, %0d queued", cycle,
                in_flight.size(), queued_packets());
+      $fatal(1, "TEST FAILED %s", test_name);
+    end
+
+    // No-progress watchdog
+    if (!rst_n || out_valid != '0 || in_flight.size() == 0) stall_cycles = 0;
+    else stall_cycles++;
+    if (stall_cycles > STALL_LIMIT) begin
+      $display("ERROR cycle %0d: no flit left any output for %0d cycles, %0d packets in flight",
+               cycle, STALL_LIMIT, in_flight.size());
       $fatal(1, "TEST FAILED %s", test_name);
     end
   end
