@@ -17,7 +17,8 @@ proc unit_of {path} {
   set names {}
   foreach name [split [string map {\\ ""} $path] "/."] {
     regsub {\[[0-9]+\]$} $name "" name
-    if {[string match u_* $name]} {
+    # A clock gate counts with the unit whose clock it gates.
+    if {[string match u_* $name] && ![string match *_gate $name] && $name ne "u_icg"} {
       lappend names [string range $name 2 end]
     }
   }
@@ -86,7 +87,11 @@ if {[array size macros] == 0} {
 set endpoints [all_registers -data_pins]
 foreach inst [get_cells -hierarchical *] {
   if {[string match fakeram* [get_property $inst ref_name]]} {
-    set endpoints [concat $endpoints [get_pins -of_objects $inst -filter "direction == input"]]
+    foreach pin [get_pins -of_objects $inst -filter "direction == input"] {
+      if {[get_property $pin lib_pin_name] ne "clk"} {
+        lappend endpoints $pin
+      }
+    }
   }
 }
 set endpoints [concat $endpoints [all_outputs]]

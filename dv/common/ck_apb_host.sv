@@ -14,6 +14,7 @@ module ck_apb_host
 );
 
   int unsigned     errors;
+  int unsigned     node_id = NODE;  // set at time zero where one build serves many nodes
   int unsigned     accesses;
   longint unsigned cycle;
   bit              busy;
@@ -30,7 +31,7 @@ module ck_apb_host
 
   function automatic void fail(input string what);
     errors++;
-    $display("%%Error: ck_apb_host%0d cycle %0d: %s", NODE, cycle, what);
+    $display("%%Error: ck_apb_host%0d cycle %0d: %s", node_id, cycle, what);
   endfunction
 
   // One access, setup then access phase. It may start while the slave is in reset, which the

@@ -38,12 +38,21 @@ module ck_axi_mem
   int unsigned ready_percent = 100;  // chance per cycle that AR, AW and W are ready
   int unsigned valid_percent = 100;  // chance per cycle that an idle R or B channel starts a beat
   bit out_of_order = 0;
+  bit hold_writes = 0;  // AW and W not ready
   error_rule_t read_errors[$];
   error_rule_t write_errors[$];
 
+  // Storage is kept per 32-byte line, so that a busy node costs one lookup per beat. Each byte
+  // has a 2-bit write count that saturates at 3.
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] valid;
+    logic [2*AXI_STRB_W-1:0] count;
+  } line_t;
+
   // STORAGE
-  logic [7:0] bytes[longint unsigned];
-  int unsigned write_count[longint unsigned];  // AXI writes per byte address
+  line_t lines[longint unsigned];
+  int unsigned node_id = NODE;  // set at time zero where one build serves many nodes
 
   // STATE
   burst_t read_queue[$];
@@ -67,24 +76,74 @@ module ck_axi_mem
 
   // BACKDOOR
   function automatic logic [7:0] peek(input longint unsigned addr);
-    if (bytes.exists(addr)) return bytes[addr];
-    return ck_ref_pkg::ck_ref_fill_byte(NODE, addr);
+    longint unsigned line;
+    int unsigned b;
+    line = addr >> 5;
+    b = int'(addr[4:0]);
+    if (lines.exists(line) && lines[line].valid[b]) return lines[line].data[8*b+:8];
+    return ck_ref_pkg::ck_ref_fill_byte(node_id, addr);
   endfunction
 
   function automatic void poke(input longint unsigned addr, input logic [7:0] value);
-    bytes[addr] = value;
+    longint unsigned line;
+    int unsigned b;
+    line = addr >> 5;
+    b = int'(addr[4:0]);
+    if (!lines.exists(line)) lines[line] = '{data: '0, valid: '0, count: '0};
+    lines[line].data[8*b+:8] = value;
+    lines[line].valid[b] = 1'b1;
   endfunction
 
   function automatic int unsigned writes_at(input longint unsigned addr);
-    return write_count.exists(addr) ? write_count[addr] : 0;
+    longint unsigned line;
+    line = addr >> 5;
+    if (!lines.exists(line)) return 0;
+    return int'(lines[line].count[2*int'(addr[4:0])+:2]);
   endfunction
 
   function automatic void written_addresses(ref longint unsigned list[$]);
-    foreach (write_count[addr]) list.push_back(addr);
+    foreach (lines[line]) begin
+      for (int b = 0; b < BEAT_BYTES; b++) begin
+        if (lines[line].count[2*b+:2] != 0) list.push_back((line << 5) + longint'(b));
+      end
+    end
   endfunction
 
   function automatic void clear_write_log();
-    write_count.delete();
+    foreach (lines[line]) lines[line].count = '0;
+  endfunction
+
+  // The first count bytes of the line at addr hold expected and were written once each.
+  function automatic bit line_matches(input longint unsigned addr,
+                                      input logic [AXI_DATA_W-1:0] expected,
+                                      input int unsigned count);
+    longint unsigned line;
+    line = addr >> 5;
+    if (!lines.exists(line) || addr[4:0] != '0) return 0;
+    for (int b = 0; b < int'(count); b++) begin
+      if (lines[line].count[2*b+:2] != 2'd1 || lines[line].data[8*b+:8] != expected[8*b+:8])
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // Drops the lines of [low, high) once a long test has checked them, to bound the memory used.
+  function automatic void forget(input longint unsigned low, input longint unsigned high);
+    for (longint unsigned line = low >> 5; line < (high + 31) >> 5; line++) lines.delete(line);
+  endfunction
+
+  // Writes one beat under its strobes and counts the bytes written.
+  function automatic void write_beat(input longint unsigned addr, input ck_axi_w_t beat);
+    longint unsigned line;
+    line = addr >> 5;
+    if (!lines.exists(line)) lines[line] = '{data: '0, valid: '0, count: '0};
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      if (beat.strb[b]) begin
+        lines[line].data[8*b+:8] = beat.data[8*b+:8];
+        lines[line].valid[b] = 1'b1;
+        if (lines[line].count[2*b+:2] != 2'd3) lines[line].count[2*b+:2] += 2'd1;
+      end
+    end
   endfunction
 
   // Errors hit every beat whose address lies in [low, high), for uses beats or for ever.
@@ -101,7 +160,7 @@ module ck_axi_mem
   function automatic void set_latency(input int unsigned read_cycles,
                                       input int unsigned write_cycles);
     if (read_cycles < 1 || write_cycles < 1) begin
-      $display("%%Error: ck_axi_mem%0d: latency below one cycle", NODE);
+      $display("%%Error: ck_axi_mem%0d: latency below one cycle", node_id);
       errors++;
     end
     read_latency  = read_cycles < 1 ? 1 : read_cycles;
@@ -136,7 +195,7 @@ module ck_axi_mem
 
   function automatic void fail(input string what);
     errors++;
-    $display("%%Error: ck_axi_mem%0d cycle %0d: %s", NODE, cycle, what);
+    $display("%%Error: ck_axi_mem%0d cycle %0d: %s", node_id, cycle, what);
   endfunction
 
   function automatic void check_ax(input ck_axi_ax_t ax, input string channel);
@@ -190,13 +249,8 @@ module ck_axi_mem
       end
       if (beat_resp != AXI_RESP_OKAY) begin
         aw_queue[0].resp = beat_resp;
-      end else begin
-        for (int b = 0; b < BEAT_BYTES; b++) begin
-          if (beat.strb[b]) begin
-            bytes[beat_addr+b] = beat.data[8*b+:8];
-            write_count[beat_addr+b] = writes_at(beat_addr + b) + 1;
-          end
-        end
+      end else if (beat.strb != '0) begin
+        write_beat(beat_addr, beat);
       end
       write_beats++;
       if (aw_queue[0].beat == aw_queue[0].len) begin
@@ -217,7 +271,11 @@ module ck_axi_mem
     beat.id   = burst.id;
     beat.last = burst.beat == burst.len;
     beat.resp = match_error(read_errors, beat_addr);
-    for (int b = 0; b < BEAT_BYTES; b++) beat.data[8*b+:8] = peek(beat_addr + b);
+    if (lines.exists(beat_addr >> 5)) begin
+      for (int b = 0; b < BEAT_BYTES; b++) beat.data[8*b+:8] = peek(beat_addr + b);
+    end else begin
+      beat.data = ck_ref_pkg::ck_ref_fill_line(node_id, beat_addr);
+    end
     return beat;
   endfunction
 
@@ -302,8 +360,8 @@ module ck_axi_mem
       end
 
       next.ar_ready = chance(ready_percent);
-      next.aw_ready = chance(ready_percent);
-      next.w_ready  = chance(ready_percent);
+      next.aw_ready = !hold_writes && chance(ready_percent);
+      next.w_ready  = !hold_writes && chance(ready_percent);
       rsp_q        <= next;
       checks_armed <= 1'b1;
     end

@@ -44,12 +44,13 @@ module ck_cmd_bfm
 
   // COUNTERS
   int unsigned     errors;
+  int unsigned     node_id = NODE;  // set at time zero where one build serves many nodes
   longint unsigned accepted_count;
   longint unsigned completion_count;
 
   function automatic void fail(input string what);
     errors++;
-    $display("%%Error: ck_cmd_bfm%0d cycle %0d: %s", NODE, cycle, what);
+    $display("%%Error: ck_cmd_bfm%0d cycle %0d: %s", node_id, cycle, what);
   endfunction
 
   function automatic void push(input logic [1:0] qid, input ck_cmd_desc_t desc);

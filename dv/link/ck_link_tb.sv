@@ -53,6 +53,8 @@ module ck_link_tb;
   logic            [NUM_VCS-1:0][       OCC_W-1:0] rx_occupancy [NUM_SIDES];
   ck_link_evt_t                                    evt          [NUM_SIDES];
   logic                                            link_up      [NUM_SIDES];
+  ck_link_pwr_ctl_t                                pwr_ctl      [NUM_SIDES];
+  ck_link_pwr_t                                    pwr          [NUM_SIDES];
 
   // DESIGN
   ck_link link_a (
@@ -74,6 +76,8 @@ module ck_link_tb;
       .rx_free_valid(rx_free_valid[0]),
       .rx_free_vc   (rx_free_vc[0]),
       .rx_occupancy (rx_occupancy[0]),
+      .pwr_ctl      (pwr_ctl[0]),
+      .pwr          (pwr[0]),
       .evt          (evt[0])
   );
 
@@ -96,6 +100,8 @@ module ck_link_tb;
       .rx_free_valid(rx_free_valid[1]),
       .rx_free_vc   (rx_free_vc[1]),
       .rx_occupancy (rx_occupancy[1]),
+      .pwr_ctl      (pwr_ctl[1]),
+      .pwr          (pwr[1]),
       .evt          (evt[1])
   );
 
@@ -439,6 +445,277 @@ module ck_link_tb;
       if (wire_kind(dir) == kind) return;
     end
     fail($sformatf("no %s word on dir %0d within %0d cycles", kind.name(), dir, timeout));
+  endtask
+
+  // WIRE MONITOR
+  // Checks every word each side puts on phy_tx against the framing rules, independently of the
+  // receiver: only valid words, sequenced words in order except after a REPLAY marker, nothing
+  // while in reset, disabled or in the quiet time after reset.
+  localparam int unsigned QUIET_CYCLES = 1280;
+
+  logic            wire_known   [NUM_SIDES];
+  logic [7:0]      wire_next    [NUM_SIDES];
+  longint unsigned released_at  [NUM_SIDES];
+  int unsigned     disabled_for [NUM_SIDES];
+  int unsigned     wire_count   [NUM_SIDES] [string];
+  logic            wire_check_on = 1'b1;
+
+  function automatic logic [31:0] crc_prefix(input logic [FLIT_W-1:0] data);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int byte_index = 0; byte_index < FLIT_BYTES; byte_index++) begin
+      crc = ck_crc32_update(crc, data[8*byte_index+:8]);
+    end
+    return crc;
+  endfunction
+
+  function automatic int unsigned wire_words(input int unsigned side, input string name);
+    return wire_count[side].exists(name) ? wire_count[side][name] : 0;
+  endfunction
+
+  function automatic void clear_wire_counts();
+    for (int side = 0; side < NUM_SIDES; side++) wire_count[side].delete();
+  endfunction
+
+  task automatic check_wire_word(input int unsigned side, input ck_phy_word_t word);
+    logic [31:0] prefix;
+    logic [31:0] kind_crc[2];
+    int found_seq;
+    int found_kind;
+    prefix = crc_prefix(word.data);
+    if (~ck_crc32_update(ck_crc32_update(prefix, 8'(WK_CTRL)), 8'd0) == word.side) begin
+      ck_ctl_word_t control;
+      control = word.data;
+      wire_count[side][control.ctl.name()]++;
+      if (control.ctl == CTL_REPLAY) begin
+        wire_known[side] = 1'b1;
+        wire_next[side]  = control.arg;
+      end
+      return;
+    end
+    kind_crc[0] = ck_crc32_update(prefix, 8'(WK_SEQ));
+    kind_crc[1] = ck_crc32_update(prefix, 8'(WK_POISON));
+    found_seq = -1;
+    found_kind = 0;
+    for (int kind = 0; kind < 2 && found_seq < 0; kind++) begin
+      if (~ck_crc32_update(kind_crc[kind], wire_next[side]) == word.side) begin
+        found_seq  = wire_next[side];
+        found_kind = kind;
+      end
+    end
+    for (int seq = 0; seq < 256 && found_seq < 0; seq++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        if (~ck_crc32_update(kind_crc[kind], 8'(seq)) == word.side) begin
+          found_seq  = seq;
+          found_kind = kind;
+        end
+      end
+    end
+    if (found_seq < 0) begin
+      fail($sformatf("side %0d sent a word that matches no kind and sequence number", side));
+      return;
+    end
+    wire_count[side]["SEQUENCED"]++;
+    if (wire_known[side] && 8'(found_seq) != wire_next[side]) begin
+      fail($sformatf("side %0d sent sequence number %0d, expected %0d without a REPLAY marker",
+                     side, found_seq, wire_next[side]));
+    end
+    wire_known[side] = 1'b1;
+    wire_next[side]  = 8'(found_seq + 1);
+  endtask
+
+  always @(posedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (!rst_n[side]) begin
+        if (cycle > 1 && phy_tx[side].valid) fail($sformatf("side %0d phy_tx valid in reset", side));
+        wire_known[side]  = 1'b1;
+        wire_next[side]   = '0;
+        released_at[side] = cycle + 1;
+        continue;
+      end
+      disabled_for[side] = enable[side] ? 0 : disabled_for[side] + 1;
+      // The survivor of a partner reset restarts its numbering from what the partner expects.
+      if (evt[side].partner_reset) wire_known[side] = 1'b0;
+      if (!phy_tx[side].valid || !wire_check_on) continue;
+      if (cycle < released_at[side] + QUIET_CYCLES) begin
+        fail($sformatf("side %0d sent a word %0d cycles after its reset", side,
+                       cycle - released_at[side]));
+      end
+      if (disabled_for[side] > 2) fail($sformatf("side %0d sent a word while disabled", side));
+      check_wire_word(side, phy_tx[side].word);
+    end
+  end
+
+  // POWER MANAGER MODEL
+  // One torus port of the power manager per side: the idle count, the entry request and the
+  // demand that wakes the port or refuses the partner's request.
+  int unsigned pwr_idle = 0;  // PWR_IDLE, zero disables low power
+  logic        force_wake    [NUM_SIDES] = '{1'b0, 1'b0};  // demand without traffic
+  logic        override_ctl  [NUM_SIDES] = '{1'b0, 1'b0};  // the test drives pwr_ctl itself
+  ck_link_pwr_ctl_t override_value[NUM_SIDES];
+  int unsigned idle_count    [NUM_SIDES];
+  int unsigned entries       [NUM_SIDES];
+  int unsigned refusals      [NUM_SIDES];
+  int unsigned wake_errors   [NUM_SIDES];
+
+  function automatic logic out_demand(input int unsigned side);
+    return side == 0 ? source_a.have_packet || source_a.next_id < source_a.packets_to_send
+                     : source_b.have_packet || source_b.next_id < source_b.packets_to_send;
+  endfunction
+
+  function automatic logic in_empty(input int unsigned side);
+    return side == 0 ? sink_a.total_held() == 0 && !sink_a.in_packet
+                     : sink_b.total_held() == 0 && !sink_b.in_packet;
+  endfunction
+
+  function automatic logic port_idle(input int unsigned side);
+    return !out_demand(side) && in_empty(side) && link_up[side] && pwr[side].state == PWR_ON &&
+           pwr[side].idle;
+  endfunction
+
+  function automatic int unsigned idle_limit();
+    return pwr_idle != 0 && pwr_idle < 16 ? 16 : pwr_idle;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      logic idle;
+      ck_link_pwr_ctl_t control;
+      if (!rst_n[side]) begin
+        idle_count[side] = 0;
+        pwr_ctl[side] = '0;
+        continue;
+      end
+      idle = port_idle(side);
+      control.request = idle && pwr_idle != 0 && idle_count[side] >= idle_limit();
+      control.wake = out_demand(side) || !in_empty(side) || pwr_idle == 0 || force_wake[side];
+      control.ram_sleep = pwr[side].state == PWR_LOW;
+      idle_count[side] = idle && !pwr[side].refused && pwr_idle != 0 ? idle_count[side] + 1 : 0;
+      pwr_ctl[side] = override_ctl[side] ? override_value[side] : control;
+    end
+  end
+
+  // POWER CHECKS
+  // The sideband and the port state follow the Power rules of the specification.
+  logic            lp_req_d      [NUM_SIDES];
+  logic            lp_ack_seen   [NUM_SIDES];
+  longint unsigned lp_rise_cycle [NUM_SIDES];
+  logic            lp_quiet      [NUM_SIDES];  // from lp_req rising until training
+  ck_pwr_state_e   state_d       [NUM_SIDES];
+  longint unsigned wake_demand_at[NUM_SIDES];
+  logic            wake_timing   [NUM_SIDES];
+  longint unsigned wake_latency  [NUM_SIDES][$];
+
+  always @(posedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (!rst_n[side]) begin
+        lp_req_d[side] = 1'b0;
+        lp_quiet[side] = 1'b0;
+        state_d[side] = PWR_ON;
+        wake_timing[side] = 1'b0;
+        continue;
+      end
+      if (phy_tx[side].lp_req && !lp_req_d[side]) begin
+        if (phy_tx[side].valid) begin
+          fail($sformatf("side %0d raised lp_req with valid high (status %s, port %s)", side,
+                         status[side].state.name(), pwr[side].state.name()));
+        end
+        lp_rise_cycle[side] = cycle;
+        lp_ack_seen[side] = 1'b0;
+        // A link training without lock pulses lp_req to wake its partner, in state training.
+        lp_quiet[side] = !(status[side].state inside {LINK_TRAIN, LINK_DOWN});
+        if (lp_quiet[side] && pwr_idle == 0 && !override_ctl[side])
+          fail($sformatf("side %0d raised lp_req with low power disabled", side));
+      end
+      if (phy_tx[side].lp_req && phy_rx[side].lp_ack) lp_ack_seen[side] = 1'b1;
+      if (!phy_tx[side].lp_req && lp_req_d[side] && !lp_ack_seen[side] &&
+          cycle - lp_rise_cycle[side] < 256 && status[side].state == LINK_LOW) begin
+        fail($sformatf("side %0d dropped lp_req before lp_ack rose", side));
+      end
+      if (lp_quiet[side] && status[side].state inside {LINK_TRAIN, LINK_DOWN}) lp_quiet[side] = 1'b0;
+      if (lp_quiet[side] && phy_tx[side].valid && status[side].state == LINK_LOW)
+        fail($sformatf("side %0d sent a word in low power", side));
+      if (lp_quiet[side] && status[side].state != LINK_LOW)
+        fail($sformatf("side %0d status %s while its lp_req is up or its wake unfinished", side,
+                       status[side].state.name()));
+      if (pwr[side].state == PWR_ENTRY && tx_ready[side])
+        fail($sformatf("side %0d takes flits during the entry handshake", side));
+      if (pwr[side].state inside {PWR_LOW, PWR_WAKE} && tx_ready[side])
+        fail($sformatf("side %0d takes flits in low power", side));
+      if (pwr[side].state == PWR_LOW && state_d[side] != PWR_LOW) entries[side]++;
+      if (pwr[side].refused) refusals[side]++;
+      if (pwr[side].wake_error) wake_errors[side]++;
+
+      // Wake latency: from demand on a sleeping port to its first sequenced word
+      if (pwr[side].state == PWR_LOW && pwr_ctl[side].wake && out_demand(side) &&
+          !wake_timing[side]) begin
+        wake_timing[side] = 1'b1;
+        wake_demand_at[side] = cycle;
+      end
+      lp_req_d[side] = phy_tx[side].lp_req;
+      state_d[side]  = pwr[side].state;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (rst_n[side] && wake_timing[side] && phy_tx[side].valid &&
+          wire_kind(side) inside {W_HEADER, W_PAYLOAD}) begin
+        wake_latency[side].push_back(cycle - wake_demand_at[side]);
+        $display("[%0d] side %0d first flit %0d cycles after demand woke it", cycle, side,
+                 cycle - wake_demand_at[side]);
+        wake_timing[side] = 1'b0;
+      end
+    end
+  end
+
+  logic lp_trace = 1'b0;
+  ck_link_state_e status_d[NUM_SIDES];
+
+  always @(posedge clk) begin
+    if (lp_trace) begin
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (rst_n[side] && phy_tx[side].valid && wire_kind(side) == W_OTHER_CTL) begin
+          ck_ctl_word_t control;
+          control = phy_tx[side].word.data;
+          $display("[%0d] side %0d sends %s %0d", cycle, side, control.ctl.name(), control.arg);
+        end
+        if (pwr[side].state != state_d[side] || status[side].state != status_d[side] ||
+            phy_tx[side].lp_req != lp_req_d[side]) begin
+          $display("[%0d] side %0d port %s status %s lp_req %0d lp_ack %0d lock %0d wake_det %0d",
+                   cycle, side, pwr[side].state.name(), status[side].state.name(),
+                   phy_tx[side].lp_req, phy_rx[side].lp_ack, phy_rx[side].lock,
+                   phy_rx[side].wake_det);
+        end
+        status_d[side] = status[side].state;
+      end
+    end
+  end
+
+  function automatic logic both_low();
+    return pwr[0].state == PWR_LOW && pwr[1].state == PWR_LOW;
+  endfunction
+
+  task automatic wait_both_low(input string what, input int unsigned timeout);
+    for (int unsigned n = 0; n < timeout; n++) begin
+      @(negedge clk);
+      if (both_low()) return;
+    end
+    fail($sformatf("both sides not in low power %0d cycles after %s (states %s %s)", timeout,
+                   what, pwr[0].state.name(), pwr[1].state.name()));
+  endtask
+
+  task automatic wait_sources_done(input int unsigned timeout);
+    for (int unsigned n = 0; n < timeout && !sources_done(); n++) @(negedge clk);
+  endtask
+
+  task automatic power_summary();
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      $display("side %0d power: %0d entries, %0d refusals, %0d wake errors, LP words REQ %0d ACK %0d NAK %0d",
+               side, entries[side], refusals[side], wake_errors[side],
+               wire_words(side, "CTL_LP_REQ"), wire_words(side, "CTL_LP_ACK"),
+               wire_words(side, "CTL_LP_NAK"));
+    end
   endtask
 
   // BRING-UP AND DRAIN
@@ -803,9 +1080,360 @@ module ck_link_tb;
     drain();
   endtask
 
+  // One corrupted header: exactly one NAK back and one replay, because the replay arrives well
+  // within the 128-cycle NAK repeat time.
+  task automatic test_single_nak();
+    int unsigned naks_before;
+    int unsigned replays_before;
+    bring_up();
+    repeat (100) @(negedge clk);
+    naks_before = wire_words(1, "CTL_NAK");
+    replays_before = wire_words(0, "CTL_REPLAY");
+    send(60, 60);
+    corrupt_next(0, W_HEADER, 5, 21, 5000);
+    drain();
+    if (wire_words(1, "CTL_NAK") - naks_before != 1) begin
+      fail($sformatf("side 1 sent %0d NAK words for one corrupted header, expected 1",
+                     wire_words(1, "CTL_NAK") - naks_before));
+    end
+    if (wire_words(0, "CTL_REPLAY") - replays_before != 1) begin
+      fail($sformatf("side 0 sent %0d REPLAY words for one NAK, expected 1",
+                     wire_words(0, "CTL_REPLAY") - replays_before));
+    end
+    if (wire_words(0, "CTL_NAK") != 0) fail("side 0 sent a NAK without an error on its input");
+    expect_events(1, "crc_error", 1);
+    expect_no_events(0, "crc_error");
+  endtask
+
+  // An up link with nothing to send puts only keepalive carriers on the wire.
+  task automatic test_idle_quiet();
+    int unsigned window;
+    window = 2048;
+    bring_up();
+    send(30, 30);
+    drain();
+    repeat (50) @(negedge clk);
+    clear_wire_counts();
+    repeat (window) @(negedge clk);
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      int unsigned carriers;
+      int unsigned total;
+      carriers = wire_words(side, "CTL_CARRIER");
+      total = 0;
+      foreach (wire_count[side][name]) total += wire_count[side][name];
+      $display("side %0d idle for %0d cycles: %0d words, %0d carriers", side, window, total,
+               carriers);
+      if (total != carriers) fail($sformatf("side %0d sent words other than CARRIER while idle", side));
+      if (carriers > window / 256 + 1) begin
+        fail($sformatf("side %0d sent %0d carriers in %0d idle cycles, keepalive allows %0d", side,
+                       carriers, window, window / 256 + 1));
+      end
+    end
+  endtask
+
+  // Links up with nothing to send for a while, then traffic, then a loss of sync with the link
+  // idle. No word was ever bad, so no NAK may be sent.
+  task automatic test_quiet_no_nak();
+    bring_up();
+    repeat (1000) @(negedge clk);
+    send(10, 10);
+    drain();
+    phy.drop_lock(0, 30);
+    repeat (200) @(negedge clk);
+    wait_up("loss of sync");
+    repeat (1000) @(negedge clk);
+    send(10, 10);
+    drain();
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (wire_words(side, "CTL_NAK") != 0)
+        fail($sformatf("side %0d sent %0d NAK words without a bad word", side,
+                       wire_words(side, "CTL_NAK")));
+    end
+  endtask
+
+  // Every eighth word from side 0 is hit during training, so side 1 never receives 16 good TRAIN
+  // words in a row. It must neither announce seen nor leave training until the errors stop.
+  task automatic test_train_broken_run();
+    int unsigned words;
+    ck_ctl_word_t control;
+    reset_all(1'b0);
+    repeat (5) @(negedge clk);
+    enable[0] = 1'b1;
+    enable[1] = 1'b1;
+    words = 0;
+    for (int unsigned n = 0; n < QUIET_CYCLES + 1500; n++) begin
+      if (phy_tx[0].valid) begin
+        words++;
+        if (words % 8 == 0) phy.corrupt_word(0, 0, 40 + words % 200);
+      end
+      if (wire_kind(1) == W_TRAIN) begin
+        control = phy_tx[1].word.data;
+        if (control.arg[0]) begin
+          fail($sformatf("side 1 announced seen after at most 7 good TRAIN words in a row"));
+          break;
+        end
+      end
+      if (status[1].state == LINK_UP) begin
+        fail("side 1 left training without 16 good TRAIN words in a row");
+        break;
+      end
+      @(negedge clk);
+    end
+    $display("[%0d] hit %0d of %0d words from side 0 during training", cycle, words / 8, words);
+    if (words < 500) fail("side 0 sent too few words during training for the check to mean much");
+    wait_up("training errors stopped");
+    send(20, 20);
+    drain();
+  endtask
+
+  // LOW-POWER TESTS
+  // Side 1 holds the last packets long after the traffic stops, so their credits are still owed
+  // when side 0 becomes idle. Entry must wait for them, and every credit must arrive.
+  task automatic test_lp_entry_credit();
+    bring_up();
+    pwr_idle = 16;
+    sink_b.min_delay = 300;
+    sink_b.max_delay = 400;
+    send(12, 0);
+    wait_sources_done(5000);
+    for (int unsigned n = 0; n < 5000 && !both_low(); n++) begin
+      @(negedge clk);
+      if (!in_empty(1) && (pwr[0].state == PWR_LOW || pwr[1].state != PWR_ON)) begin
+        fail($sformatf("side 1 holds a packet with port states %s %s", pwr[0].state.name(),
+                       pwr[1].state.name()));
+      end
+    end
+    if (!both_low()) fail("no low-power entry after the held packets were freed");
+    for (int unsigned v = 0; v < NUM_VCS; v++) begin
+      if (source_a.owed[v] != 0) fail($sformatf("side 0 VC %0d entered low power owed %0d credits",
+                                                v, source_a.owed[v]));
+    end
+    repeat (500) @(negedge clk);
+    if (!both_low()) fail("low power left without demand");
+
+    // Entry forced while packets are still held: the freed packets' credits wake the link.
+    sink_b.min_delay = 4;
+    sink_b.max_delay = 40;
+    send(4, 4);
+    drain();
+    repeat (200) @(negedge clk);
+    sink_b.min_delay = 200;
+    sink_b.max_delay = 220;
+    send(3, 0);
+    wait_sources_done(3000);
+    for (int unsigned n = 0; n < 3000 && sink_b.total_held() != 3; n++) @(negedge clk);
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      override_value[side] = '{request: 1'b1, wake: 1'b0, ram_sleep: 1'b0};
+      override_ctl[side] = 1'b1;
+    end
+    for (int unsigned n = 0; n < 400 && !both_low(); n++) @(negedge clk);
+    for (int side = 0; side < NUM_SIDES; side++) override_ctl[side] = 1'b0;
+    $display("[%0d] entry forced with 3 packets held: states %s %s", cycle, pwr[0].state.name(),
+             pwr[1].state.name());
+    drain();
+    power_summary();
+    if (entries[0] < 2 || entries[1] < 2) fail("fewer than two low-power entries on a side");
+  endtask
+
+  // A corrupted word just before entry, then a corrupted header just after a wake. Each is
+  // replayed and delivered exactly once.
   task automatic test_wake_replay();
     bring_up();
-    fail("ck_link has no low-power control yet, so a replay during wake cannot be set up");
+    pwr_idle = 16;
+    send(8, 0);
+    wait_sources_done(5000);
+    // the last payload word of the last packet from side 0
+    for (int unsigned n = 0; n < 2000; n++) begin
+      @(negedge clk);
+      if (phy_tx[0].valid && wire_kind(0) == W_PAYLOAD && sending[0] == null) begin
+        phy.corrupt_word(0, 0, 77);
+        $display("[%0d] corrupted the last payload word before idle", cycle);
+        break;
+      end
+    end
+    wait_both_low("the corrupted word", 5000);
+    expect_events(1, "crc_error", 1);
+    expect_events(0, "replay", 1);
+    if (!all_received(0)) fail("entered low power before the corrupted word was replayed");
+
+    // wake by traffic, first header after the wake corrupted
+    send(6, 6);
+    corrupt_next(0, W_HEADER, 1, 33, 3000);
+    drain();
+    expect_events(0, "replay", 2);
+    wait_both_low("the second burst", 5000);
+    power_summary();
+  endtask
+
+  // Credits riding in words that are hit: a CARRIER just before entry, an LP_REQ and an LP_ACK.
+  // The credits come with a later word, neither lost nor counted twice.
+  task automatic test_lp_crc_credit();
+    bring_up();
+    pwr_idle = 16;
+    sink_b.min_delay = 30;
+    sink_b.max_delay = 40;
+    send(6, 0);
+    corrupt_next(1, W_CARRIER, 1, 210, 3000);
+    wait_both_low("a hit carrier", 5000);
+    send(3, 3);
+    drain();
+    wait_sources_done(100);
+    send(2, 0);
+    wait_sources_done(3000);
+    begin
+      int unsigned refused_before;
+      refused_before = refusals[0] + refusals[1];
+      corrupt_lp(W_OTHER_CTL, 1, 220);
+      wait_both_low("a hit LP word", 6000);
+      $display("refusals after the hit LP word: %0d", refusals[0] + refusals[1] - refused_before);
+    end
+    send(2, 2);
+    drain();
+    wait_both_low("the last burst", 6000);
+    send(2, 2);
+    corrupt_lp_kind(CTL_LP_ACK, 230, 6000);
+    drain();
+    wait_both_low("a hit LP_ACK", 6000);
+    power_summary();
+  endtask
+
+  // Hits the next low-power control word either side sends.
+  task automatic corrupt_lp(input wire_kind_e kind, input int unsigned count,
+                            input int unsigned bit_index);
+    for (int unsigned n = 0; n < 6000; n++) begin
+      @(negedge clk);
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (wire_kind(side) == kind) begin
+          phy.corrupt_word(side, 0, bit_index);
+          $display("[%0d] corrupted a low-power word of side %0d", cycle, side);
+          return;
+        end
+      end
+    end
+    fail("no low-power word to corrupt");
+  endtask
+
+  task automatic corrupt_lp_kind(input ck_ctl_e ctl, input int unsigned bit_index,
+                                 input int unsigned timeout);
+    for (int unsigned n = 0; n < timeout; n++) begin
+      @(negedge clk);
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        ck_ctl_word_t control;
+        if (wire_kind(side) != W_OTHER_CTL) continue;
+        control = phy_tx[side].word.data;
+        if (control.ctl == ctl) begin
+          phy.corrupt_word(side, 0, bit_index);
+          $display("[%0d] corrupted %s of side %0d", cycle, ctl.name(), side);
+          return;
+        end
+      end
+    end
+    fail($sformatf("no %s word to corrupt", ctl.name()));
+  endtask
+
+  // Links up with no traffic at all: both ends must enter low power.
+  task automatic test_lp_no_traffic();
+    bring_up();
+    pwr_idle = 16;
+    wait_both_low("bring-up without traffic", 3000);
+    send(4, 4);
+    drain();
+    power_summary();
+  endtask
+
+  // Bursts of traffic with idle gaps long enough for low power, random bit errors on both wires.
+  task automatic test_lp_random();
+    bring_up();
+    pwr_idle = 16;
+    for (int side = 0; side < NUM_SIDES; side++) phy.set_error_rate(side, 400);
+    source_a.gap_permille = 50;
+    source_b.idle_permille = 100;
+    sink_a.max_delay = 60;
+    sink_b.max_delay = 60;
+    for (int burst = 0; burst < 12; burst++) begin
+      send($urandom_range(12, 0), $urandom_range(12, 0));
+      wait_sources_done(20000);
+      repeat ($urandom_range(1500, 20)) @(negedge clk);
+    end
+    drain();
+    $display("lp_random: errors injected %0d and %0d", phy.error_count[0], phy.error_count[1]);
+    power_summary();
+    if (entries[0] == 0 || entries[1] == 0) fail("a side never entered low power");
+  endtask
+
+  // Side 1 has demand while side 0 asks for low power, so it refuses with LP_NAK.
+  task automatic test_lp_nak();
+    bring_up();
+    send(5, 5);
+    drain();
+    force_wake[1] = 1'b1;
+    pwr_idle = 16;
+    repeat (2000) @(negedge clk);
+    if (wire_words(1, "CTL_LP_NAK") == 0) fail("side 1 never refused with LP_NAK");
+    if (refusals[0] == 0) fail("side 0 never reported a refused entry");
+    if (pwr[0].state == PWR_LOW || pwr[1].state != PWR_ON)
+      fail($sformatf("port states %s %s after refused entries", pwr[0].state.name(),
+                     pwr[1].state.name()));
+    if (!link_up[0] || !link_up[1]) fail("link not up after refused entries");
+    send(5, 5);
+    drain();
+    force_wake[1] = 1'b0;
+    wait_both_low("the demand went away", 5000);
+    send(5, 5);
+    drain();
+    power_summary();
+  endtask
+
+  // Both sides ask in the same cycle.
+  task automatic test_lp_both();
+    bring_up();
+    send(5, 5);
+    drain();
+    repeat (50) @(negedge clk);
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      override_value[side] = '{request: 1'b1, wake: 1'b0, ram_sleep: 1'b0};
+      override_ctl[side] = 1'b1;
+    end
+    wait_both_low("both sides asked at once", 2000);
+    for (int side = 0; side < NUM_SIDES; side++) override_ctl[side] = 1'b0;
+    if (wire_words(0, "CTL_LP_REQ") == 0 || wire_words(1, "CTL_LP_REQ") == 0)
+      fail("one side sent no LP_REQ although both asked");
+    pwr_idle = 16;
+    repeat (300) @(negedge clk);
+    send(10, 10);
+    drain();
+    wait_both_low("traffic after the joint entry", 5000);
+    power_summary();
+  endtask
+
+  // Traffic arrives around the cycle in which the idle count of side 0 expires, from two cycles
+  // before to two after. Demand wins in its own cycle, and nothing is lost either way.
+  task automatic test_lp_count_expire();
+    bring_up();
+    for (int offset = -2; offset <= 2; offset++) begin
+      int unsigned requests_before;
+      pwr_idle = 0;
+      send(2, 2);
+      drain();
+      pwr_idle = 40;
+      requests_before = wire_words(0, "CTL_LP_REQ");
+      do @(posedge clk);
+      while (int'(idle_count[0]) < int'(idle_limit()) + offset && pwr[0].state == PWR_ON);
+      send(1, 0);
+      for (int unsigned n = 0; n < 2000; n++) begin
+        @(negedge clk);
+        if (wire_kind(0) == W_HEADER) break;
+      end
+      if (offset <= 0 && wire_words(0, "CTL_LP_REQ") != requests_before) begin
+        fail($sformatf("side 0 sent LP_REQ although its traffic came %0d cycles before the count expired",
+                       -offset));
+      end
+      drain();
+      $display("[%0d] traffic at count expiry offset %0d: LP_REQ words of side 0 %0d, states %s %s",
+               cycle, offset, wire_words(0, "CTL_LP_REQ") - requests_before, pwr[0].state.name(),
+               pwr[1].state.name());
+    end
+    power_summary();
   endtask
 
   // MAIN
@@ -815,6 +1443,7 @@ module ck_link_tb;
     if (!$value$plusargs("test=%s", test)) test = "bringup";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    lp_trace = $test$plusargs("lp_trace");
     if ($test$plusargs("verbose")) begin
       source_a.verbose = 1'b1;
       source_b.verbose = 1'b1;
@@ -848,6 +1477,18 @@ module ck_link_tb;
       "train_tail_error": test_train_tail_error();
       "lost_carrier": test_lost_carrier();
       "wake_replay": test_wake_replay();
+      "lp_entry_credit": test_lp_entry_credit();
+      "lp_crc_credit": test_lp_crc_credit();
+      "lp_nak": test_lp_nak();
+      "lp_no_traffic": test_lp_no_traffic();
+      "lp_random_1": test_lp_random();
+      "lp_random_2": test_lp_random();
+      "lp_both": test_lp_both();
+      "lp_count_expire": test_lp_count_expire();
+      "single_nak": test_single_nak();
+      "idle_quiet": test_idle_quiet();
+      "quiet_no_nak": test_quiet_no_nak();
+      "train_broken_run": test_train_broken_run();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -861,6 +1502,12 @@ module ck_link_tb;
           side, events(side, "crc_error"), events(side, "seq_error"), events(side, "replay"),
           events(side, "retrain"), events(side, "lost_word"), events(side, "partner_reset"),
           events(side, "lost_packet"));
+    end
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      string line;
+      line = "";
+      foreach (wire_count[side][name]) line = {line, $sformatf(" %s %0d", name, wire_count[side][name])};
+      $display("side %0d words on the wire since the last count:%s", side, line);
     end
     errors += source_a.errors + source_b.errors + sink_a.errors + sink_b.errors;
     if (errors == 0) $display("TEST PASSED");

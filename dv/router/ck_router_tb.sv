@@ -317,6 +317,7 @@ module ck_router_tb;
   endfunction
 
   `include "ck_router_tests.svh"
+  `include "ck_router_rule_tests.svh"
 
   // TEST SELECTION
   initial begin
@@ -351,6 +352,8 @@ module ck_router_tb;
       "random": test_random();
       "throughput": test_throughput();
       "refcheck": test_refcheck();
+      "second_bid": test_second_bid();
+      "demand": test_demand();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -24,6 +24,13 @@ module ck_top_tb;
   localparam logic [15:0] REG_RCONN_SRC = 16'h300;
   localparam logic [15:0] REG_RCONN_CFG = 16'h304;
   localparam logic [15:0] REG_NI_CNT = 16'hB00;
+  localparam logic [15:0] REG_PWR_IDLE = 16'h040;
+  localparam logic [15:0] REG_PWR_STATUS = 16'h044;
+  localparam logic [15:0] REG_PWR_CNT = 16'hC00;
+  localparam int unsigned LINK_LOW_POWER = 3;
+  localparam int unsigned PWR_CNT_ENTRY = 0;
+  localparam int unsigned PWR_CNT_WAKE = 1;
+  localparam int unsigned PWR_CNT_WAKE_ERROR = 2;
   localparam logic [31:0] ID_VALUE = 32'h434B_0100;
   localparam int unsigned NI_CMD_ERROR = 0;
   localparam int unsigned NI_READ_ERROR = 2;
@@ -152,6 +159,29 @@ module ck_top_tb;
           if (l >= 2) fail($sformatf("node %0d sends on unconnected link %0d", n, l));
           else monitors[n][l].observe(phy_tx[n][l].word, cycle);
         end
+      end
+    end
+  end
+
+  // LOW-POWER SIDEBAND
+  // lp_req rises only with valid low, and a link without lock never asks for low power.
+  logic [NUM_NODES-1:0][NUM_LINKS-1:0] lp_req_d;
+  int unsigned lp_rises[NUM_NODES][NUM_LINKS];
+
+  always @(posedge clk) begin
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (!node_rst_n[n]) begin
+          lp_req_d[n][l] <= 1'b0;
+          continue;
+        end
+        if (phy_tx[n][l].lp_req === 1'b1 && !lp_req_d[n][l]) begin
+          lp_rises[n][l]++;
+          if (phy_tx[n][l].valid === 1'b1)
+            fail($sformatf("node %0d link %0d raised lp_req with valid high", n, l));
+          if (l >= 2) fail($sformatf("node %0d unconnected link %0d raised lp_req", n, l));
+        end
+        lp_req_d[n][l] <= phy_tx[n][l].lp_req === 1'b1;
       end
     end
   end
@@ -609,22 +639,49 @@ module ck_top_tb;
   task automatic test_nack();
     logic [31:0] nacks;
     u_node1.u_cmd.hold_ready_low = 1;
-    for (int round = 0; round < int'(window); round++) begin
-      for (int conn = 0; conn < int'(num_conns); conn++) begin
-        ck_ref_msg m;
-        while (commands_waiting(0) > 4) @(posedge clk);
-        m = send(0, conn, 32);
-        m.nack_ok = 1;
+    // The sender's windows stay full while the receiver's completions are held, so the hold is
+    // released beside the send loop once the receiver has refused a message.
+    fork
+      for (int round = 0; round < int'(window); round++) begin
+        for (int conn = 0; conn < int'(num_conns); conn++) begin
+          ck_ref_msg m;
+          while (commands_waiting(0) > 4) @(posedge clk);
+          m = send(0, conn, 32);
+          m.nack_ok = 1;
+        end
       end
-    end
-    while (model.nack_count == 0 && cycle < 60000 && total_errors() <= 100) @(posedge clk);
-    repeat (2000) @(posedge clk);
-    u_node1.u_cmd.hold_ready_low = 0;
+      begin
+        do begin
+          repeat (500) @(posedge clk);
+          apb_read(1, REG_NI_CNT + 16'(4 * NI_NACK_SENT), nacks);
+        end while (nacks == 0 && cycle < 60000);
+        repeat (2000) @(posedge clk);
+        u_node1.u_cmd.hold_ready_low = 0;
+      end
+    join
     wait_finished(200000);
     apb_read(1, REG_NI_CNT + 16'(4 * NI_NACK_SENT), nacks);
     $display("messages refused: %0d by the model, %0d by the nack_sent counter", model.nack_count,
              nacks);
     if (model.nack_count == 0) fail("no message was refused, the tracker never filled");
+  endtask
+
+  // Waits until every command node src accepted for node dst has its send completion.
+  task automatic wait_sent_to(input int src, input int dst, input longint unsigned limit);
+    longint unsigned start;
+    int unsigned open;
+    start = cycle;
+    do begin
+      open = 0;
+      foreach (model.messages[k]) begin
+        ck_ref_msg m;
+        m = model.messages[k];
+        if (m.src == src && m.dst == dst && !m.bad && m.accepted && !m.send_done) open++;
+      end
+      if (open != 0) repeat (50) @(posedge clk);
+    end while (open != 0 && cycle - start < limit);
+    if (open != 0) fail($sformatf("%0d messages of node %0d to node %0d not completed", open, src, dst));
+    else $display("[%0d] node %0d has completed every message to node %0d", cycle, src, dst);
   endtask
 
   // Node 1 is reset in mid-traffic while node 0 keeps its loopback traffic going. Connections
@@ -654,8 +711,15 @@ module ck_top_tb;
         repeat (200) @(posedge clk);
         check_first_command(1);
 
-        // Bring node 1 back and reset the connections that pointed at it
+        // Bring node 1 back and reset the connections that pointed at it. Sequence numbers are
+        // taken at issue, so commands that node 0 accepted before the reset must all have been
+        // issued, and have timed out, before their connections start again at zero.
         program_node(1, next_generation);
+        fork
+          wait_links_up(0);
+          wait_links_up(1);
+        join
+        wait_sent_to(0, 1, 60000);
         for (int conn = 0; conn < int'(num_conns); conn++) reset_conn(0, conn, next_generation);
         fork
           wait_links_up(0);
@@ -674,6 +738,155 @@ module ck_top_tb;
         pushing[0] = 0;
         pushing[1] = 0;
       end
+    join
+    wait_finished(150000);
+  endtask
+
+  // POWER
+  function automatic logic [1:0] port_state(input logic [31:0] status, input int p);
+    return status[4*p+:2];
+  endfunction
+
+  // Waits until the links and host ports of both nodes are in low power.
+  task automatic wait_all_low(input longint unsigned limit, output bit reached);
+    longint unsigned start;
+    start = cycle;
+    reached = 0;
+    while (!reached && cycle - start < limit) begin
+      logic [31:0] status[NUM_NODES];
+      repeat (50) @(posedge clk);
+      reached = 1;
+      for (int n = 0; n < NUM_NODES; n++) begin
+        apb_read(n, REG_PWR_STATUS, status[n]);
+        foreach (idle_ports[k]) begin
+          if (port_state(status[n], idle_ports[k]) != 2'(PWR_LOW)) reached = 0;
+        end
+      end
+      if (reached) begin
+        for (int n = 0; n < NUM_NODES; n++) begin
+          $display("[%0d] node %0d PWR_STATUS %h", cycle, n, status[n]);
+        end
+      end
+    end
+    if (!reached) begin
+      for (int n = 0; n < NUM_NODES; n++) begin
+        logic [31:0] status;
+        apb_read(n, REG_PWR_STATUS, status);
+        fail($sformatf("node %0d ports not all in low power after %0d idle cycles, PWR_STATUS %h",
+                       n, limit, status));
+      end
+    end
+  endtask
+
+  int idle_ports[4] = '{0, 1, 6, 7};
+
+  task automatic check_sleeping_links();
+    for (int n = 0; n < NUM_NODES; n++) begin
+      logic [31:0] status;
+      apb_read(n, REG_LINK_STATUS, status);
+      for (int l = 0; l < 2; l++) begin
+        if (status[3*l+:2] != 2'(LINK_LOW_POWER))
+          fail($sformatf("node %0d link %0d LINK_STATUS state %0d in low power", n, l,
+                         status[3*l+:2]));
+        if (phy_tx[n][l].lp_req !== 1'b1)
+          fail($sformatf("node %0d link %0d lp_req low in low power", n, l));
+      end
+    end
+  endtask
+
+  task automatic write_pwr_idle(input int unsigned cycles);
+    for (int n = 0; n < NUM_NODES; n++) begin
+      apb_write(n, REG_PWR_IDLE, 32'(cycles));
+      if (n == 0) u_node0.u_apb.read_check(REG_PWR_IDLE, 32'(cycles));
+      else u_node1.u_apb.read_check(REG_PWR_IDLE, 32'(cycles));
+    end
+  endtask
+
+  // Traffic that stops until every link and host path of both nodes is in low power, then
+  // resumes, several times. Every message is checked by the model, exactly once.
+  task automatic test_idle_resume();
+    longint unsigned latencies[$];
+    write_pwr_idle(64);
+    for (int round = 0; round < 3; round++) begin
+      bit reached;
+      ck_ref_msg m;
+      fork
+        traffic(0, num_messages, 0);
+        traffic(1, num_messages, 0);
+      join
+      wait_finished(150000);
+      wait_all_low(20000, reached);
+      if (!reached) break;
+      check_sleeping_links();
+      repeat (500) @(posedge clk);
+      check_sleeping_links();
+
+      // one message wakes the path, its first header on the link gives the wake latency
+      m = send(round % 2, 0, 256);
+      wait_finished(20000);
+      if (m.first_header_cycle == 0) begin
+        fail("no header seen for the wake message");
+      end else begin
+        latencies.push_back(m.first_header_cycle - m.accept_cycle);
+        $display("round %0d: command to first flit from low power %0d cycles", round,
+                 m.first_header_cycle - m.accept_cycle);
+      end
+    end
+    for (int n = 0; n < NUM_NODES; n++) begin
+      foreach (idle_ports[k]) begin
+        logic [31:0] entries;
+        logic [31:0] wakes;
+        logic [31:0] wake_errors;
+        apb_read(n, REG_PWR_CNT + 16'(16 * idle_ports[k] + 4 * PWR_CNT_ENTRY), entries);
+        apb_read(n, REG_PWR_CNT + 16'(16 * idle_ports[k] + 4 * PWR_CNT_WAKE), wakes);
+        apb_read(n, REG_PWR_CNT + 16'(16 * idle_ports[k] + 4 * PWR_CNT_WAKE_ERROR), wake_errors);
+        $display("node %0d port %0d: lp_entry %0d, wake %0d, wake_error %0d", n, idle_ports[k],
+                 entries, wakes, wake_errors);
+        // Ties in a ring of two go + from x = 0 and - from x = 1, so the cable from node 0 X- to
+        // node 1 X+ carries nothing, sleeps once and never wakes.
+        if (entries < (idle_ports[k] == 1 - n ? 1 : 3))
+          fail($sformatf("node %0d port %0d entered low power %0d times, expected %0d", n,
+                         idle_ports[k], entries, idle_ports[k] == 1 - n ? 1 : 3));
+        if (wake_errors != 0) fail($sformatf("node %0d port %0d counted wake errors", n,
+                                             idle_ports[k]));
+      end
+    end
+  endtask
+
+  // With PWR_IDLE zero nothing sleeps. Once enabled everything sleeps, and writing zero again
+  // wakes every port without traffic.
+  task automatic test_power_off();
+    bit reached;
+    logic [31:0] status;
+    fork
+      traffic(0, num_messages, 0);
+      traffic(1, num_messages, 0);
+    join
+    wait_finished(150000);
+    repeat (3000) @(posedge clk);
+    for (int n = 0; n < NUM_NODES; n++) begin
+      apb_read(n, REG_PWR_STATUS, status);
+      if (status != 0) fail($sformatf("node %0d PWR_STATUS %h with PWR_IDLE zero", n, status));
+      for (int l = 0; l < 2; l++) begin
+        if (lp_rises[n][l] != 0) fail($sformatf("node %0d link %0d asked for low power", n, l));
+      end
+    end
+    write_pwr_idle(16);
+    wait_all_low(20000, reached);
+    write_pwr_idle(0);
+    repeat (2000) @(posedge clk);
+    for (int n = 0; n < NUM_NODES; n++) begin
+      apb_read(n, REG_PWR_STATUS, status);
+      if (status != 0) fail($sformatf("node %0d PWR_STATUS %h after PWR_IDLE was cleared", n,
+                                      status));
+    end
+    fork
+      wait_links_up(0);
+      wait_links_up(1);
+    join
+    fork
+      traffic(0, num_messages, 0);
+      traffic(1, num_messages, 0);
     join
     wait_finished(150000);
   endtask
@@ -799,6 +1012,8 @@ module ck_top_tb;
       "decerr": test_read_error(1);
       "nack": test_nack();
       "node_reset": test_node_reset();
+      "idle_resume": test_idle_resume();
+      "power_off": test_power_off();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();

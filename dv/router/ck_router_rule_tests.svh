@@ -1,0 +1,110 @@
+// SECOND-PACKET BIDS
+// Included into ck_router_tb after the other tests.
+
+// Output held by input J, sink of that output not ready, so J stays joined to it.
+task automatic hold_output(input int holder, input int out_port, input ck_xyz_t dst,
+                           input bit host, output ck_router_pkt long_pkt);
+  sink_ready_pct[out_port] = 0;
+  long_pkt = send(holder, 0, KIND_D0, dst, host, MAX_PAYLOAD, out_port);
+  wait_cycles(30);
+  if (!out_valid[out_port] || !out_flit[out_port].head)
+    tb_error($sformatf("holding packet %0d not waiting at output %0d", long_pkt.id, out_port));
+endtask
+
+// One input VC holds head A for a held output P, then B for a free output Q (and C for P when
+// same_output is set). B must leave while A waits, and C must never pass A.
+task automatic second_bid_case(input int in_port, input int holder, input int cls,
+                               input ck_vc_kind_e kind, input int p, input int q,
+                               input bit same_output);
+  ck_xyz_t to_p;
+  ck_xyz_t to_q;
+  bit host_p;
+  bit host_q;
+  ck_router_pkt long_pkt;
+  ck_router_pkt head;
+  ck_router_pkt second;
+  ck_router_pkt behind;
+  if (!dst_for_port(p, 1'b1, to_p, host_p) || !dst_for_port(q, 1'b1, to_q, host_q))
+    tb_error("no destination for the second-bid case");
+  hold_output(holder, p, to_p, host_p, long_pkt);
+  head = send(in_port, cls, kind, to_p, host_p, 2, p);
+  if (same_output) behind = send(in_port, cls, kind, to_p, host_p, 1, p);
+  second = send(in_port, cls, kind, to_q, host_q, 2, q);
+  if (!same_output) begin
+    wait_delivered(second, 60, "second packet while its head waits on a held output");
+    if (head.delivered)
+      tb_error($sformatf("head %0d left output %0d while it was held", head.id, p));
+  end else begin
+    wait_cycles(60);
+    if (behind.delivered || head.delivered)
+      tb_error("a packet left an output held by another input");
+  end
+  sink_ready_pct[p] = 100;
+  wait_delivered(head, 200, "head after its output was released");
+  if (same_output) begin
+    wait_delivered(behind, 200, "packet behind the head");
+    wait_delivered(second, 200, "third packet");
+  end
+  drain();
+endtask
+
+task automatic test_second_bid();
+  int cases;
+  cases = 0;
+  apply_reset(make_cfg(8, 8, 8, 3, 3, 3));
+  wait_cycles(4);
+  for (int same = 0; same < 2; same++) begin
+    // ordered request and response heads from a host input, X+ held by the other host input
+    second_bid_case(PORT_H0, PORT_H1, 0, KIND_D0, PORT_XP, PORT_YP, same[0]);
+    second_bid_case(PORT_H0, PORT_H1, 1, KIND_D0, PORT_XP, PORT_ZM, same[0]);
+    // a packet continuing on D1 and on E from a link input
+    second_bid_case(PORT_XM, PORT_H1, 0, KIND_D1, PORT_XP, PORT_YM, same[0]);
+    second_bid_case(PORT_XM, PORT_H0, 1, KIND_E, PORT_XP, PORT_ZP, same[0]);
+    // a head ejecting at H0 while a link input holds H0
+    second_bid_case(PORT_YP, PORT_XM, 0, KIND_D0, PORT_H0, PORT_XP, same[0]);
+    second_bid_case(PORT_YP, PORT_XM, 1, KIND_D0, PORT_H0, PORT_H1, same[0]);
+    cases += 6;
+  end
+  $display("second_bid: %0d cases", cases);
+endtask
+
+// DEMAND OF A WAITING HEAD
+// Output p gets no credit back and is filled, so the next packet for p waits at its input as a
+// head. out_demand[p] must stay high while it waits, and no other output may show demand.
+task automatic demand_case(input int in_port, input int cls, input int out_port, input int fill);
+  ck_xyz_t dst;
+  bit host;
+  ck_router_pkt pkt;
+  ck_router_pkt waiting;
+  if (!dst_for_port(out_port, 1'b1, dst, host)) tb_error("no destination for the demand case");
+  for (int vc = 0; vc < NUM_VCS; vc++) sink_hold[out_port][vc] = 1'b1;
+  for (int count = 0; count < fill; count++) begin
+    pkt = send(count % 2 == 0 ? PORT_H0 : PORT_H1, cls, KIND_D0, dst, host, 1, out_port);
+    wait_delivered(pkt, 200, "demand fill");
+  end
+  wait_cycles(20);
+  waiting = send(in_port, cls, KIND_D0, dst, host, 2, out_port);
+  wait_cycles(10);
+  for (int count = 0; count < 100; count++) begin
+    if (waiting.delivered) begin
+      tb_error($sformatf("packet %0d left output %0d without a credit", waiting.id, out_port));
+      break;
+    end
+    if (out_demand != NUM_PORTS'(1 << out_port)) begin
+      tb_error($sformatf("out_demand %b while a head for output %0d waits", out_demand, out_port));
+      break;
+    end
+    @(posedge clk);
+  end
+  drain();
+  if (out_demand != '0) tb_error($sformatf("out_demand %b with the router empty", out_demand));
+endtask
+
+task automatic test_demand();
+  apply_reset(make_cfg(8, 8, 8, 3, 3, 3));
+  wait_cycles(4);
+  demand_case(PORT_XM, 0, PORT_XP, 1 + SHARED_POOL);
+  demand_case(PORT_H1, 1, PORT_YM, 1 + SHARED_POOL);
+  demand_case(PORT_ZP, 0, PORT_H0, EJECT_CREDITS);
+  demand_case(PORT_XP, 1, PORT_H1, EJECT_CREDITS);
+endtask

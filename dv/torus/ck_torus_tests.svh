@@ -1,0 +1,411 @@
+// TEST SETTINGS
+// Host back-pressure, connections and traffic of each test, before bring-up.
+function automatic void configure();
+  int unsigned conns;
+  int unsigned window;
+  int unsigned value;
+  if (!$value$plusargs("conns=%d", conns)) conns = 4;
+  if (!$value$plusargs("conn_window=%d", window)) window = 16;
+  env_h.set_conns(conns, window, $test$plusargs("overcommit"));
+  if ($value$plusargs("max_bytes=%d", value)) env_h.max_bytes = value;
+  if ($value$plusargs("eager_max=%d", value)) env_h.eager_max = value;
+  if (!$value$plusargs("messages=%d", env_h.messages_per_node)) env_h.messages_per_node = 20;
+  if ($value$plusargs("load_pct=%d", value)) env_h.load_pct = value;
+  if ($test$plusargs("backpressure")) begin
+    env_h.host_random   = 1;
+    env_h.mem_ready_pct = 50;
+    env_h.mem_valid_pct = 40;
+    env_h.mem_latency   = 30;
+    env_h.cmd_valid_pct = 40;
+    env_h.cpl_ready_pct = 30;
+  end
+  $display("connections per pair %0d, window %0d, eager up to %0d bytes, messages up to %0d",
+           env_h.conns_per_pair, env_h.window, env_h.eager_max, env_h.max_bytes);
+endfunction
+
+task automatic run_test();
+  case (test)
+    "random": test_random();
+    "load": test_load();
+    "power": test_load();
+    "rdv_reorder": test_rdv_reorder();
+    "eager_after_rdv": test_eager_after_rdv();
+    "tracker_full": test_tracker_full();
+    "old_gen": test_old_gen();
+    "escape_drop": test_escape_drop();
+    "resets": test_resets();
+    "transit_reset": test_transit_reset();
+    default: fail($sformatf("unknown test %s", test));
+  endcase
+endtask
+
+// RANDOM MIX
+task automatic test_random();
+  env_h.traffic = TRAFFIC_RANDOM;
+  wait_finished(max_cycles);
+endtask
+
+// THROUGHPUT
+// Channels crossing the smallest bisection in each direction: a cut across an even ring of k
+// nodes crosses 2 N / k channels each way.
+function automatic int unsigned bisection_channels();
+  int unsigned best;
+  best = 0;
+  for (int d = 0; d < 3; d++) begin
+    if (DIMS[d] >= 2 && DIMS[d] % 2 == 0 && (best == 0 || 2 * N / DIMS[d] < best))
+      best = 2 * N / DIMS[d];
+  end
+  return best;
+endfunction
+
+// Flits per cycle per node that saturate the bisection under uniform random traffic.
+function automatic real saturation_rate();
+  real half;
+  half = real'(N) / 2.0;
+  return real'(bisection_channels()) * real'(N - 1) / (half * half);
+endfunction
+
+task automatic measure(input int unsigned cycles, output real share);
+  real per_node;
+  longint unsigned flits;
+  model.delivered_flits = '{0, 0};
+  model.measuring = 1;
+  repeat (cycles) @(posedge clk);
+  model.measuring = 0;
+  flits = model.delivered_flits[0] + model.delivered_flits[1];
+  per_node = real'(flits) / real'(cycles) / real'(N);
+  share = bisection_channels() == 0 ? 0.0 : per_node / saturation_rate();
+  $display("cycles %0d to %0d: %0d flits delivered (%0d request, %0d response), %0.3f flits per cycle per node, %0.1f %% of bisection capacity",
+           cycle - cycles, cycle, flits, model.delivered_flits[0], model.delivered_flits[1],
+           per_node, 100.0 * share);
+endtask
+
+task automatic test_load();
+  real base_share;
+  real error_share;
+  int unsigned baseline_cycles;
+  string verdict;
+  if (!$value$plusargs("baseline=%d", baseline_cycles)) baseline_cycles = window_cycles / 2;
+  env_h.traffic = TRAFFIC_LOAD;
+  $display("offered load %0d %% of injection, bisection %0d channels each way, saturation %0.3f flits per cycle per node",
+           env_h.load_pct, bisection_channels(), saturation_rate());
+  repeat (warmup) @(posedge clk);
+  if (error_one_in == 0) begin
+    measure(window_cycles, base_share);
+    verdict = base_share >= 0.55 ? "met" : "MISSED";
+    $display("accepted load: %0.1f %% of bisection capacity, target 55 %% (%s)", 100.0 * base_share,
+             verdict);
+  end else begin
+    measure(baseline_cycles, base_share);
+    phy_error_one_in = error_one_in;
+    $display("cycle %0d: one word error in %0d on every link direction", cycle, error_one_in);
+    measure(window_cycles, error_share);
+    phy_error_one_in = 0;
+    $display("accepted load: %0.1f %% of bisection capacity without errors, %0.1f %% with errors",
+             100.0 * base_share, 100.0 * error_share);
+    verdict = 1.0 - error_share / base_share <= 0.05 ? "met" : "MISSED";
+    $display("loss under errors: %0.1f %%, target at most 5 %% (%s)",
+             100.0 * (1.0 - error_share / base_share), verdict);
+  end
+  env_h.traffic = TRAFFIC_OFF;
+  wait_finished(max_cycles);
+endtask
+
+// RENDEZVOUS DIRECTED TESTS
+// A node two hops away in two dimensions, so adaptive packets have two minimal paths.
+function automatic int unsigned diagonal(input int unsigned n);
+  return plus_neighbour(plus_neighbour(n, 0), 1);
+endfunction
+
+task automatic background(input int unsigned messages);
+  env_h.messages_per_node = messages;
+  env_h.traffic = TRAFFIC_RANDOM;
+endtask
+
+task automatic test_rdv_reorder();
+  ck_ref_msg m;
+  bit seen;
+  seen = 0;
+  background(10);
+  for (int k = 0; k < 6 && !seen; k++) begin
+    m = env_h.send(0, env_h.conn_of(diagonal(0), 0), 32768);
+    while (!model.finished(m) && total_errors() == 0) repeat (50) @(posedge clk);
+    $display("%s: %0d payload packets, paths differ %0d, arrived out of order %0d", m.name(),
+             m.packets, m.multi_path(), m.out_of_order);
+    seen = m.multi_path() && m.out_of_order && m.recv_done;
+  end
+  if (!seen) fail("no rendezvous had its DATA packets take different paths and arrive out of order");
+  wait_finished(max_cycles);
+endtask
+
+task automatic test_eager_after_rdv();
+  ck_ref_msg big;
+  ck_ref_msg short;
+  int unsigned conn;
+  conn = env_h.conn_of(diagonal(0), 0);
+  big = env_h.send(0, conn, 65536);
+  short = env_h.send(0, conn, 64);
+  wait_finished(max_cycles);
+  $display("large message data done at cycle %0d, small one at cycle %0d", big.last_data_cycle,
+           short.last_data_cycle);
+  if (!(short.last_data_cycle != 0 && short.last_data_cycle < big.last_data_cycle))
+    fail("the small eager message did not arrive before the earlier rendezvous finished");
+endtask
+
+// The receiver holds its completion port, so tracker entries stay in use, and a rendezvous then
+// finds the tracker full.
+task automatic test_tracker_full();
+  ck_ref_msg fill[$];
+  ck_ref_msg rts;
+  ck_ref_msg later;
+  int unsigned target;
+  int unsigned entries;
+  if (!$value$plusargs("entries=%d", entries)) entries = 32;
+  target = diagonal(0);
+  env_h.hold_cpl[target] = 1;
+  for (int k = 0; fill.size() < entries; k++) begin
+    int unsigned src;
+    src = k % N;
+    if (src == target) continue;
+    fill.push_back(env_h.send(src, env_h.conn_of(target, (k / N) % env_h.conns_per_pair), 64));
+  end
+  foreach (fill[k]) while (fill[k].delivered[0] == 0 && total_errors() == 0) @(posedge clk);
+  repeat (200) @(posedge clk);
+  rts = env_h.send(0, env_h.conn_of(target, 1), 16384);
+  rts.nack_ok = 1;
+  while (!rts.send_done && total_errors() == 0 && cycle < max_cycles) repeat (20) @(posedge clk);
+  if (rts.send_status != ST_NACK)
+    fail($sformatf("RTS to a full tracker completed with %s, expected NACK", rts.send_status.name()));
+  env_h.hold_cpl[target] = 0;
+  later = env_h.send(0, env_h.conn_of(target, 1), 16384);
+  wait_finished(max_cycles);
+  if (!later.recv_done || later.recv_status != ST_OK)
+    fail("the message after the refused one did not complete");
+  check_counter(target, NI_NACK_SENT, 1, 1000, "nack_sent");
+endtask
+
+// DATA left in the network from before a connection reset at both ends must be dropped.
+task automatic test_old_gen();
+  ck_ref_msg old;
+  ck_ref_msg fresh;
+  logic [31:0] drops_before;
+  logic [31:0] drops_after;
+  int unsigned target;
+  target = diagonal(0);
+  read_reg(target, REG_NI_CNT + 16'(4 * NI_DROP_PKT), drops_before);
+  env_h.hold_writes[target] = 1;
+  old = env_h.send(0, env_h.conn_of(target, 0), 65536);
+  while (!(old.delivered[old.cts_slot()] != 0 && old.packet_seen[old.packets-1]) &&
+         total_errors() == 0 && cycle < max_cycles)
+    @(posedge clk);
+  model.reset_window = 1;
+  old.free = 1;
+  model.note_progress(old);
+  env_h.reset_pair(0, target);
+  wait_apb_idle();
+  env_h.hold_writes[target] = 0;
+  repeat (3000) @(posedge clk);
+  model.reset_window = 0;
+  fresh = env_h.send(0, env_h.conn_of(target, 0), 65536);
+  wait_finished(max_cycles);
+  read_reg(target, REG_NI_CNT + 16'(4 * NI_DROP_PKT), drops_after);
+  $display("drop_pkt at node %0d: %0d before, %0d after", target, drops_before, drops_after);
+  if (drops_after == drops_before) fail("no packet with the old generation was dropped");
+  if (!fresh.recv_done || fresh.recv_status != ST_OK) fail("the new message did not complete");
+endtask
+
+// Every node sends large adaptive messages to one node, so that adaptive VCs run out and
+// packets drop to escape.
+task automatic test_escape_drop();
+  int unsigned target;
+  target = diagonal(0);
+  for (int round = 0; round < 4; round++) begin
+    for (int n = 0; n < N; n++) begin
+      if (n == target) continue;
+      void'(env_h.send(n, env_h.conn_of(target, round % env_h.conns_per_pair), 32768));
+    end
+  end
+  wait_finished(max_cycles);
+  if (esc.drops == 0) fail("no adaptive packet dropped to escape");
+  else if (esc.drops_at_empty == 0) fail("no drop to escape with exactly two packets free downstream");
+endtask
+
+// RESETS
+// Accesses offered on node n while it is in reset and held into the first cycles after: a
+// register read and a command on a connection that is never enabled.
+ck_ref_msg first_command[NODES];
+
+
+task automatic offer_in_reset(input int unsigned n);
+  ck_cmd_desc_t desc;
+  ck_torus_apb_op op;
+  desc = '0;
+  desc.opcode = OP_PUT;
+  desc.conn = CONN_W'(62);
+  desc.length = MSG_LEN_W'(32);
+  desc.local_addr = ADDR_W'(48'h7000_0000);
+  desc.remote_addr = ADDR_W'(48'h7000_0000);
+  first_command[n] = env_h.send_raw(n, desc);
+  op = env_h.apb(n, 0, REG_ID, ID_VALUE, '1);
+  fork
+    begin
+      while (!op.done) @(posedge clk);
+      if (cycle - release_cycle[n] > RELEASE_LIMIT)
+        fail($sformatf("node %0d register read held %0d cycles after reset release", n,
+                       cycle - release_cycle[n]));
+    end
+  join_none
+endtask
+
+function automatic void check_first_command(input int unsigned n);
+  ck_ref_msg m;
+  m = first_command[n];
+  if (!m.accepted) fail($sformatf("node %0d command offered in reset never taken", n));
+  else if (m.accept_cycle - release_cycle[n] > RELEASE_LIMIT)
+    fail($sformatf("node %0d command offered in reset taken %0d cycles after the release", n,
+                   m.accept_cycle - release_cycle[n]));
+endfunction
+
+// The reset node starts its streams again, and each partner starts a new one after training.
+function automatic void restart_monitors(input int unsigned n);
+  for (int l = 0; l < NUM_LINKS; l++) begin
+    int unsigned partner;
+    if (!links_used[l]) continue;
+    partner = l % 2 == 0 ? plus_neighbour(n, l / 2) : minus_neighbour(n, l / 2);
+    monitors[n*NUM_LINKS+l].restart();
+    monitors[partner*NUM_LINKS+(l^1)].restart_on_train = 1;
+  end
+endfunction
+
+// Traffic to and from node n stops, and the commands already queued for it are taken first, so
+// that sequence numbers and generations stay known.
+task automatic quiesce(input int unsigned n);
+  env_h.stopped[n] = 1;
+  while (env_h.pending_to(n) != 0 && cycle < max_cycles) repeat (10) @(posedge clk);
+  repeat (5) @(posedge clk);
+endtask
+
+task automatic reset_node(input int unsigned n, input bit offer);
+  model.reset_window = 1;
+  esc.armed = 0;
+  env_h.stopped[n] = 1;
+  env_h.flush[n] = 1;
+  node_rst_n[n] <= 1'b0;
+  model.node_reset(n);
+  model.free_unfinished();
+  env_h.apb_ops[n].delete();
+  repeat (3) @(posedge clk);
+  restart_monitors(n);
+  if (offer) offer_in_reset(n);
+  repeat (30) @(posedge clk);
+  node_rst_n[n] <= 1'b1;
+  repeat (20) @(posedge clk);
+  if (offer) check_first_command(n);
+endtask
+
+task automatic rejoin(input int unsigned n);
+  env_h.rejoin(n, adaptive, msg_timeout, links_used);
+  wait_apb_idle();
+  wait_all_links_up();
+  repeat (2000) @(posedge clk);
+  model.reset_window = 0;
+  env_h.stopped[n] = 0;
+endtask
+
+// Each node alone is reset in mid-traffic, and brought back.
+task automatic test_resets();
+  env_h.messages_per_node = 1000000;
+  env_h.traffic = TRAFFIC_RANDOM;
+  for (int n = 0; n < N; n++) begin
+    repeat (3000 + $urandom_range(500, 0)) @(posedge clk);
+    quiesce(n);
+    $display("cycle %0d: reset of node %0d", cycle, n);
+    reset_node(n, 1);
+    rejoin(n);
+  end
+  repeat (3000) @(posedge clk);
+  env_h.traffic = TRAFFIC_OFF;
+  wait_finished(max_cycles);
+endtask
+
+// Node 1 carries node 0's messages to node 2 and is reset while it holds some of them.
+task automatic test_transit_reset();
+  ck_ref_msg held[$];
+  ck_ref_msg later;
+  ck_ref_msg recovered[$];
+  logic [31:0] status;
+  int unsigned src;
+  int unsigned transit;
+  int unsigned dst;
+  int unsigned conn;
+  bit holding;
+  src = 0;
+  transit = 1;
+  dst = 2;
+  conn = env_h.conn_of(dst, 0);
+  env_h.hold_writes[dst] = 1;
+  model.reset_window = 1;
+  for (int k = 0; k < 8; k++) begin
+    held.push_back(env_h.send(src, conn, 2048));
+    held[k].free = 1;
+    model.note_progress(held[k]);
+  end
+
+  // Wait until the transit node holds the first packet of a message, so that the whole message
+  // is lost and the next one shows the gap
+  holding = 0;
+  for (int round = 1; !holding && cycle < max_cycles; round++) begin
+    int unsigned first_packets;
+    repeat (10) @(posedge clk);
+    first_packets = 0;
+    foreach (held[k]) begin
+      if (held[k].hops[0] == 1 && held[k].last_node[0] == int'(src) && held[k].delivered[0] == 0)
+        first_packets++;
+    end
+    holding = first_packets >= 1;
+    if (round % 100 == 0) begin
+      foreach (held[k])
+        $display("cycle %0d: %s first packet hops %0d last node %0d delivered %0d", cycle,
+                 held[k].name(), held[k].hops[0], held[k].last_node[0], held[k].delivered[0]);
+    end
+  end
+  repeat (200) @(posedge clk);
+  $display("cycle %0d: reset of transit node %0d", cycle, transit);
+  model.free_unfinished();
+  reset_node(transit, 0);
+  env_h.program_node(transit, adaptive, msg_timeout, links_used);
+  wait_apb_idle();
+  wait_all_links_up();
+  env_h.hold_writes[dst] = 0;
+
+  // A later message shows the gap, and both ends time out
+  repeat (2000) @(posedge clk);
+  later = env_h.send(src, conn, 256);
+  repeat (msg_timeout + 3000) @(posedge clk);
+  model.reset_window = 0;
+  $display("sequence gaps %0d, send timeouts %0d, receive timeouts %0d", model.seq_gap_count,
+           model.timeout_count, model.rx_timeout_count);
+  if (model.seq_gap_count == 0) fail("the receiver reported no sequence gap");
+  if (model.timeout_count == 0) fail("no send message timed out");
+  if (model.rx_timeout_count == 0) fail("no receive message timed out");
+  read_reg(src, REG_IRQ_STATUS, status);
+  if (!status[IRQ_TX_TIMEOUT] || !irq[src])
+    fail($sformatf("sender IRQ_STATUS %h, irq %b, expected tx_timeout", status, irq[src]));
+  read_reg(dst, REG_IRQ_STATUS, status);
+  if (!status[IRQ_SEQ_GAP] || !status[IRQ_RX_TIMEOUT] || !irq[dst])
+    fail($sformatf("receiver IRQ_STATUS %h, irq %b, expected seq_gap and rx_timeout", status,
+                   irq[dst]));
+
+  // Software resets the connection at both ends and it works again
+  model.reset_window = 1;
+  env_h.reset_pair(src, dst);
+  wait_apb_idle();
+  repeat (200) @(posedge clk);
+  model.reset_window = 0;
+  for (int k = 0; k < 4; k++) recovered.push_back(env_h.send(src, conn, 1000 + 500 * k));
+  wait_finished(max_cycles);
+  foreach (recovered[k]) begin
+    if (!recovered[k].recv_done || recovered[k].recv_status != ST_OK)
+      fail($sformatf("%s after the connection reset did not complete", recovered[k].name()));
+  end
+endtask

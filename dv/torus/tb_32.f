@@ -1,0 +1,2 @@
+-f dv/torus/tb.f
+-GNODES=32

@@ -1,0 +1,4 @@
+-f dv/torus/tb.f
+-GNODES=9
+--trace
++define+CK_TORUS_DUMP
