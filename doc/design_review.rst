@@ -3,7 +3,8 @@ Design review
 
 The architecture plan was reviewed before any design work by reviewers who took no part in it
 and had only the requirements and the plan. They worked concrete cases through the plan and
-reported the faults they could show. A second reading of the plan later added the last five rows.
+reported the faults they could show. A second reading of the plan later added five rows, and a
+review of the specification's rendezvous, carrier and low-power rules added the last five.
 Every fix below is part of the design. The last column names the test or run that covers the
 case, or says that it is not yet written.
 
@@ -125,3 +126,39 @@ case, or says that it is not yet written.
        search showed that this order leaves no error of up to three bits that changes kind or
        sequence, while the order with the sequence number first leaves one.
      - ``crc_distance`` (exhaustive, up to three bits) and ``crc_naive_fails``.
+   * - A host output carries both classes with one ready. A request header that needs a CTS or
+       NACK waited in the check stage for response-queue room, so responses behind it on the same
+       output could not sink. Two nodes sending 64 rendezvous messages each way deadlock, and so
+       do NACKs with both trackers full.
+     - serious
+     - The interface keeps one response-queue slot for each request credit of a host output and
+       returns a request credit only when that packet's CTS or NACK has left the queue. A request
+       header then waits only for the AXI write path.
+     - ``eject_unit_rsp_behind_req``, ``eject_unit_rsp_behind_nack``, ``eject_unit_rsp_stall_1``
+       and ``eject_unit_rsp_stall_2``. The two-node burst of 64 rendezvous messages each way is
+       not yet written.
+   * - A NAK that reaches the responder after it sent LP_ACK ends its wait, while the requester
+       still enters low power on the LP_ACK. The responder then sees ``lock`` fall, retrains and
+       raises a retrain interrupt, and the link is out for about 1,300 cycles.
+     - minor
+     - Not yet changed. Nothing is lost, because the link recovers by training and replay.
+     - ``link_lp_crc_credit`` shows the outage. Listed as a known issue.
+   * - Demand that arrives just after LP_REQ has left waits for both PHYs to enter and wake again,
+       about 630 cycles plus the wake delay, and the input joined to that output serves nothing
+       else meanwhile.
+     - minor
+     - Not yet changed. A requester that cancels by sending REPLAY before it raises ``lp_req``
+       would avoid it.
+     - none yet. Listed as a known issue.
+   * - The receive timeout started at the first packet and never restarted, so a long rendezvous
+       still receiving DATA timed out at both ends.
+     - minor
+     - The receive timer restarts whenever a packet of the message is accepted, so it measures
+       inactivity.
+     - ``eject_unit_timeout_progress``.
+   * - After SCONN_RESET an old rendezvous kept sending its DATA, and the send completions of new
+       messages of the connection waited behind it, for up to thousands of packets.
+     - minor
+     - SCONN_RESET stops such a transfer after the packets already queued (at most 8), and it
+       completes with TIMEOUT ahead of every message issued after the reset.
+     - ``inject_unit_sconn_reset_data``.

@@ -56,11 +56,12 @@ The top level is ``ck_icn``. Request and response structs are type parameters wi
    * - ``phy_tx[5:0]``
      - out
      - ``ck_phy_tx_t``
-     - per torus link: ``valid``, 288-bit ``word``, ``lp_req``
+     - per torus link: ``valid``, 288-bit ``word``, ``lp_req`` (asks the PHY for low power)
    * - ``phy_rx[5:0]``
      - in
      - ``ck_phy_rx_t``
-     - per torus link: ``valid``, ``word``, ``lock``, ``lp_ack``, ``wake_det``
+     - per torus link: ``valid``, ``word``, ``lock``, ``lp_ack`` (PHY in low power),
+       ``wake_det`` (partner PHY waking)
    * - ``cmd_req``
      - in
      - ``cmd_req_t``
@@ -100,7 +101,8 @@ The top level is ``ck_icn``. Request and response structs are type parameters wi
 
 Link ``l`` of ``phy_tx`` and ``phy_rx`` belongs to router port ``l``: X+, X-, Y+, Y-, Z+, Z-.
 The X+ link of a node is cabled to the X- link of its neighbour at x + 1 mod k, and so on. An
-unused link has ``lock`` low and stays disabled.
+unused link has ``lock`` low and stays disabled. The power sideband signals follow the rules
+under PHY sideband in the Power section.
 
 Command and completion handshakes are valid and ready, with the payload held stable while valid
 is high and ready is low. The AXI4 and APB ports follow AMBA AXI4 and APB4.
@@ -307,6 +309,32 @@ E VC about a quarter, because every packet takes a whole credit.
 Towards the network interface, each host output starts with 4 credits on VC 0 and 4 on VC 5, with
 no pool, and the interface returns one credit per packet it has taken.
 
+Torus throughput measurement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The torus target of 55 % of bisection capacity, and of at most 5 % loss under link errors, is
+measured on 32 nodes in a 4 x 4 x 2 torus. Every node has its own memory, command and completion
+models, and the links are PHY models with a round trip of 40 cycles.
+
+- Every node always has a command ready. Each message goes to a node drawn uniformly from the
+  other 31, on one connection per node pair with a window of 8, and its length is a multiple of
+  256 bytes, so every packet is a maximum packet. Half the messages are eager (256 bytes to
+  ``EAGER_MAX``) and half are longer (up to 8 KB), which go by rendezvous in adaptive mode.
+  Memories and completion ports are always ready.
+- Bisection capacity is the number of channels that the smallest cut into two halves of 16 nodes
+  crosses in each direction, at one flit per cycle each. A cut across X or Y crosses 16 channels
+  each way (a cut across Z crosses 32). Under uniform random traffic 16 of the 31 destinations of
+  a node lie across the cut, so the 16 nodes of one half send 16 x 16/31 times the per-node rate
+  across it, and its 16 channels are full at 31/16 = 1.9375 flits per cycle per node.
+- Accepted load is counted on the links. Every flit (header and payload, both classes) that
+  crosses the last link into its destination node during the window counts once, and replayed
+  words do not count. The figure is these flits per cycle per node divided by 1.9375.
+- The window follows 10,000 cycles of warm-up and lasts 190,000 cycles (17,000 cycles after
+  3,000 in the short run).
+- For the loss, every link direction flips one bit in one word out of 100,000, at random. After
+  the warm-up, 90,000 cycles are measured without errors and then 100,000 cycles with errors. The
+  loss is one less the ratio of the two accepted loads.
+
 Router
 ------
 
@@ -335,6 +363,15 @@ wait for ever. An old head whose output is free while its own input is still bus
 that output: it takes the credit at once, keeps the output idle, and is granted in the cycle its
 input reads its current tail. Each input holds at most one output at a time and serves its old
 heads round robin.
+
+Outputs are also reserved ahead so that packets follow each other without idle cycles. An output
+whose current packet has at most four flits left to read may be held for its next packet by an
+idle input or by an input with at most four flits left, and a free output that no idle input
+asks for may be held by an input with at most two flits left. Idle inputs win over busy ones and
+old heads over both. A hold takes its credit at once and turns into a grant in the cycle in which
+both its input and its output are free or read their tails, so when the two tails are read in the
+same cycle the next header follows without a gap. Old heads hold in the same way and keep their
+priority.
 
 Starvation bound. With outputs always ready and packets arriving without gaps, a head that keeps
 its credit is granted within 2,221 cycles of starting to wait (511 cycles to become old, then at
@@ -396,6 +433,30 @@ specification. Every port index is a router port (0 to 5 links, 6 and 7 host por
    * - ``evt[p]``
      - out
      - event pulses (``ck_router_evt_t``) for the counters
+   * - ``port_clk_en[p]``
+     - in
+     - clock enable of input unit ``p`` and output unit ``p``. While it is low, ``in_valid[p]``
+       must be low and output ``p`` is taken for no new packet
+   * - ``alloc_clk_en``
+     - in
+     - clock enable of the VC and switch allocators. While it is low, no output is taken for a
+       new packet, and only holds made earlier turn into grants
+   * - ``out_demand[p]``
+     - out
+     - output ``p`` has a packet held or granted and not finished, a flit in its FIFO, output
+       register or crossbar stage, or some head packet has ``p`` among its dimension-order or
+       adaptive candidates. Combinational from registers
+   * - ``in_empty[p]``
+     - out
+     - input ``p`` holds no flit and has no ``in_free_valid`` pulse or read flit pending.
+       Combinational from registers
+
+The enables act through clock gates. A unit's clock also runs, whatever its enable, while the
+unit still has work: an input that is not empty, an output with a joined or held packet, a flit
+held or arriving, or ``out_credit``, ``out_restart`` or ``out_load`` active, and the allocators
+while any input or output is joined or held. An enable that is high in cycle ``t`` allows a grant
+in cycle ``t``. The SRAM banks of input ``p`` sleep while ``in_empty[p]`` is high and
+``port_clk_en[p]`` is low. With every enable held high the router behaves as described above.
 
 A flit leaving a link output has ``vc`` set to its output VC and, in a header, the lookahead
 fields for the next router. The link region of a header is carried through unchanged.
@@ -417,8 +478,11 @@ and sinks on all eight ports, with this traffic.
   A0 and A1 on host inputs. Sources send nothing on E.
 - Sinks are always ready and return each packet's credit 20 to 40 cycles (uniform) after its tail.
   Link outputs start with the 21-credit rule and host outputs with 4 credits on VC 0 and VC 5.
-- After 2,000 cycles of warm-up, an output's figure is the flits it delivered in the next 10,000
-  cycles divided by 10,000.
+- After 2,000 cycles of warm-up, an output's figure is the flits it delivered in the next 20,000
+  cycles divided by 20,000.
+
+The target must hold at every output in each of the eight runs of ``router_throughput``, which
+differ only in their seeds.
 
 Link layer
 ----------
@@ -497,7 +561,7 @@ bits ``13 + 5v + 4 : 13 + 5v``.
      - see Bring-up
    * - LP_REQ, LP_ACK, LP_NAK
      - 0x4 to 0x6
-     - low-power handshake, not yet used
+     - request number of the low-power handshake (see Power)
 
 A link-control word may be sent at any time, also between the payload flits of a packet, and
 ``valid`` may drop inside a packet. The receiver knows from the header how many payload flits
@@ -505,12 +569,58 @@ follow.
 
 Credits. The cumulative counters make a lost or discarded carrier harmless. The receiver of a
 counter applies the difference from the last value it accepted. At most ten packets of one VC
-are outstanding, so the difference never wraps. A change of the ACK or of a credit counter rides
-in the next header that leaves. If none has left two cycles after the change, a CARRIER is sent.
-With the link up, the ACK of a word that arrives on ``phy_rx`` in cycle ``r`` leaves on
-``phy_tx`` by cycle ``r + 7``, and a packet freed in cycle ``f`` is credited on ``phy_tx`` by
-cycle ``f + 5``. A link that is up and has sent nothing for 256 cycles sends one CARRIER, so a
-carrier lost on the wire delays credits but never strands them.
+are outstanding, so the difference never wraps.
+
+Every header and every link-control word carries the current ACK and credit counters, so a
+change of either rides in the next one that leaves. A CARRIER is sent only when a change would
+otherwise miss its deadline, and it then leaves in the deadline's cycle. With the link up, the ACK
+of a word that arrives on ``phy_rx`` in cycle ``r`` leaves on ``phy_tx`` by cycle ``r + 18``, and
+a packet freed in cycle ``f`` (``rx_free_valid``) is credited on ``phy_tx`` by cycle ``f + 16``.
+A CARRIER is also due, with the same 14-cycle wait, when the link enters UP, after it receives a
+good REPLAY, and after 256 cycles in which it has sent nothing, so a carrier lost on the wire
+delays credits but never strands them.
+
+Carrier deadline. The wait is set by the ACK loop of the replay buffer. A transmitter at full rate
+takes one word a cycle and holds at most 64 unacknowledged words, so the word taken in cycle
+``t + 64`` needs the entry of the word taken in cycle ``t``. With the PHY round trip of 40
+cycles the loop is:
+
+.. list-table:: ACK loop of a word taken from the router in cycle t
+   :header-rows: 1
+
+   * - step
+     - cycles
+     - reached in cycle
+   * - router to ``phy_tx``
+     - 2
+     - ``t + 2``
+   * - PHY and cable
+     - 20
+     - ``t + 22``
+   * - ``phy_rx`` to the partner's ACK counter
+     - 3
+     - ``t + 25``
+   * - wait for a header or link-control word
+     - ``w``
+     - ``t + 25 + w``
+   * - word built and registered onto ``phy_tx``
+     - 1
+     - ``t + 26 + w``
+   * - PHY and cable
+     - 20
+     - ``t + 46 + w``
+   * - ``phy_rx`` to the freed entry, next word taken
+     - 4
+     - ``t + 50 + w``
+
+So ``w`` may be at most 14 cycles, and a CARRIER is chosen when the oldest unsent change has
+waited 13 cycles. The credit loop is looser. For a maximum packet whose header the router offers
+to the link in cycle ``t`` and which the partner's router passes straight on, the partner frees it
+at ``t + 36`` at the earliest, and the credit reaches ``tx_credit`` at ``t + 62 + w``. The next
+allocation can use it about three cycles later, and ten credits of one VC cover 90 cycles of
+maximum packets, so ``w`` up to about 25 keeps one VC at full rate. With both directions at full
+rate and maximum packets a header leaves every 9 cycles, every change rides in a header, and no
+CARRIER is sent.
 
 Latency. A flit the router offers in cycle ``t`` is on ``phy_tx`` in cycle ``t + 2`` when the
 link is up and nothing else is due. A word on ``phy_rx`` in cycle ``r`` reaches the router's
@@ -588,6 +698,30 @@ any combination of faults in one run. Switching off one rule at a time gave a co
 seven of them: the keepalive, the quiet time after reset, the silence timeout, the survivor
 taking the partner's counters as its baseline, acting once per life of the partner, leaving
 training on any good word other than TRAIN, and a REPLAY marker when the replay start jumps.
+
+The carrier deadline of Credits only decides when a CARRIER is sent, which the model leaves free,
+so the model did not change. Its three runs were repeated with the deadline in the design and
+found no error, with the same state counts.
+
+A second model (``lowpower.m``, also run by ``make model``) covers the handshake of Power: two
+ends with data in both directions, the entry words with their request numbers, the PHY of each
+end with ``lp_req``, ``lp_ack``, ``lock`` and ``wake_det``, wake and the wake probe. Words in
+flight from an end are lost when its PHY goes low. It checks that an end in low power has nothing
+unacknowledged and no ACK due, that without faults an end sleeps only after its partner agreed,
+and that from every state both ends can get back to up with nothing owed, or both be asleep. One
+run has no faults and two data words per end (2.2 million states), the other one corrupted or
+lost word and one data word per end (7.1 million states), and neither found an error. It leaves
+out sequence numbers, credits and payload (one data word may be unacknowledged at a time), the
+training handshake (an end leaves training once it has lock and its partner trains or is up),
+wake errors and real time. Request numbers never wrap in the model, and the answer and hold
+waits, the NAK and ACK timers, the end of ``wake_det`` and the wake probe happen only when their
+lengths allow. Writing the model found four faults in the first version of the handshake, each
+fixed in the rules of Power: a side that took a crossing LP_REQ as agreement slept alone when the
+partner had just given up its own request, an answer to an abandoned request was taken for a
+newer one (hence the request numbers), a requester could give up while its own LP_ACK was still
+on its way, and a partner could miss a short ``wake_det`` while still entering (hence
+``wake_det`` is remembered from the start of the handshake). Test ``link_unit_lp_both`` runs
+crossing requests on the design.
 
 Link events
 ~~~~~~~~~~~
@@ -670,8 +804,14 @@ of different queues is free, also on one connection.
 
 Each queue holds 8 commands. ``cmd_rsp.ready`` answers for the queue named by ``qid`` and is
 high while that queue has room. A queue's head is issued when its connection has a free window
-slot, the interface has a free message entry (64 for all connections together) and its host port
+slot, the interface has a free message entry and the message queue of the connection's host port
 has room, and the queues whose heads can go are served round robin.
+
+The interface has 64 message entries for all connections together, used by eager and rendezvous
+messages alike. A message takes an entry when it is issued and gives it back when its send
+completion is released, so at most 64 messages are issued and not yet completed, not counting one
+completion waiting at the completion port. While every entry is in use, the queue heads wait. The
+entry's number is the transfer index of a rendezvous (see Messages).
 
 A command with another opcode, a connection at or above 64 or not enabled, a misaligned address,
 or a length of zero or above 1 MiB is refused. It completes with status BAD_CMD, its tag, conn and
@@ -684,76 +824,189 @@ port stalls command acceptance, never ejection. Each issued message of a connect
 messages of a connection are unanswered. A window slot is freed by the message's ACK, NACK or
 timeout.
 
+Sequence numbers and generations are taken at issue, not at acceptance. A command that is still
+in its queue when SCONN_RESET resets its connection is issued afterwards with the connection's new
+generation and the numbering that starts at zero. A queue head can wait for its host port for a
+long time when that port is blocked, for example while a link on its path is down.
+
 Messages
 ~~~~~~~~
 
 A message of ``L`` bytes is sent as ``ceil(L / 256)`` packets. Packet ``n`` carries bytes
 ``256n`` to ``256n + 255`` in up to 8 payload flits, the last one holding ``ceil`` of the
-remaining bytes over 32. Messages up to ``EAGER_MAX`` bytes, and every message while the routing
-mode is ordered only, are sent eager on the ordered request class: an EAGER_FIRST packet followed
-by EAGER_NEXT packets. The rendezvous for larger messages (RTS, CTS and adaptive DATA) is not yet
-implemented, so today every message is sent eager, and a CTS, RTS or DATA packet that arrives is
-dropped and counted.
+remaining bytes over 32. A message is sent by rendezvous when, at the time its command is
+accepted, ``MODE.adaptive_en`` is set and its length is above ``EAGER_MAX``. Every other message
+is sent eager on the ordered request class: an EAGER_FIRST packet followed by EAGER_NEXT packets.
 
-Requests travel on VC 0, ACK and NACK on VC 5 and CTS on VC 7, all through the host port of the
-node pair. A header is sent once the packet before it on that port has finished its payload reads
-and the packet's own first payload beat is staged. The payload then follows without gaps unless
-the memory stalls. A response goes first at the next packet boundary of its port. At zero load the
-header reaches the router four cycles plus the AXI read latency after the command handshake.
+Each host port has a queue of two issued messages. The interface cuts one packet at a time, in
+turn from the head message of each port's queue and from the rendezvous transfers that are cleared
+to send (see Rendezvous below), and prefers a packet for the host port that did not take the last
+packet with payload. A message leaves its queue when its last eager packet, or its RTS, has been
+cut, so the messages of one connection leave in sequence order.
+
+Eager packets and RTS travel on VC 0, DATA on VC 2 or VC 3, ACK and NACK on VC 5 and CTS on VC 7.
+All but DATA go through the host port of the node pair. A header with payload is sent once the
+packet before it has finished its payload reads and the packet's own first payload beat is
+staged. The payload then follows without gaps unless the memory stalls. An RTS has no payload and
+may leave on its port while the payload of the packet before it still streams on the other port.
+A response goes first at the next packet boundary of its port. At zero load an EAGER_FIRST header
+reaches the router four cycles plus the AXI read latency after the command handshake, and an RTS
+three cycles after it.
 
 The interface reads the payload with AXI4 INCR bursts of up to 8 beats of 32 bytes, one per
 packet, or two where the packet's bytes cross a 4 KB boundary. Reads use ID 0, so data returns in
 order, and up to 8 bursts are in flight. A beat returned with SLVERR or DECERR is sent as a
-poisoned flit and counted (``read_error``).
+poisoned flit and counted (``read_error``). DATA packets are read the same way.
+
+Rendezvous. The RTS is cut where the message's EAGER_FIRST would be, so it keeps its connection's
+order. It is header only (``len`` 0, head and tail, ``adaptive`` 0) and carries ``addr``,
+``total``, ``imm`` and ``xfer``, the message's entry number (0 to 63), besides ``conn``, ``gen``
+and ``seq``. Nothing is read for it.
+
+A CTS names its transfer by ``xfer``, and the interface reads that entry, without searching. The
+CTS is accepted only if the entry holds a rendezvous message whose RTS has left, that has had no
+CTS, ACK or NACK, has not timed out and has not been reset since, and whose ``conn``, ``gen`` and
+``seq`` equal those of the CTS. Any other CTS is dropped and counted (``cts_drop``). An accepted
+CTS marks the transfer as cleared to send.
+
+The cleared transfers take turns packet by packet, in round-robin order of their entry numbers. A
+transfer whose packet has just been cut is cleared again while it has more, and the next packet
+goes to another cleared transfer if there is one. When both a message queue and the cleared
+transfers can give the packet for the same port, they take turns too. The DATA packets of one
+transfer leave in offset order. DATA packet ``n`` carries the same bytes as eager
+packet ``n`` would, with ``adaptive`` 1, the CTS's ``tracker``, ``offset`` 256n, and the message's
+``conn``, ``gen`` and ``seq``.
+
+- Host port. A DATA packet enters at the host port other than the one that took the last packet
+  with payload (EAGER_FIRST, EAGER_NEXT or DATA) before it, and its ``dst_host`` names the same
+  port. DATA packets without eager packets between them therefore alternate between H0 and H1, at
+  both ends. ``la_port`` and ``la_prod`` are ``ck_route_la`` for that port.
+- VC. On each host port DATA packets take A0 and A1 in turn. When the VC whose turn it is has no
+  credit, the other one is taken.
+
+With ``MSG_TIMEOUT`` nonzero, the send timeout of a rendezvous starts when its RTS leaves. A
+transfer without an accepted CTS by then completes with TIMEOUT (``tx_timeout``), sends no DATA
+and drops a later CTS. An accepted CTS stops the timeout, and it starts again when the last DATA
+packet leaves, as for an eager message. With ``MSG_TIMEOUT`` zero, a transfer whose CTS never
+comes holds its entry and window slot until SCONN_RESET.
+
+A NACK of a transfer that waits for its CTS frees the window slot at once. The message sends no
+DATA, completes with status NACK in its turn and then frees its entry. Later messages of the
+connection are issued and sent as usual, and only their send completions wait for it.
+
+SCONN_RESET completes a transfer that has had no CTS with TIMEOUT once its RTS has left, and it
+sends no DATA. A transfer that has had its CTS is cut at the reset. No further DATA packet is cut
+for it, and the rest of its DATA is never sent, because the receiver would drop it for its old
+generation anyway. The DATA packets it had already queued for injection, at most 8, still leave
+with the old generation. The message completes with TIMEOUT once the last of them has been
+injected.
 
 Receiving
 ~~~~~~~~~
 
-Responses are always taken from the host outputs. Request packets are checked, and a packet is
-dropped and counted (``drop_pkt``) when its header is poisoned, its connection is out of range,
-disabled, or has another source or generation, its length is 0 or above 8, its type is not one
-the interface handles, an EAGER_FIRST has a total of zero or above 1 MiB, or an EAGER_NEXT does
-not continue the connection's newest open message at the next offset.
+Responses are always taken from the host outputs. Request headers are taken into a single check
+stage, at most one every two cycles, and their payload follows to the write path in header order.
+A request packet is dropped and counted (``drop_pkt``) when its header is poisoned, its connection
+is out of range, disabled, or has another source or generation, its type is not one the interface
+handles, its length is not 0 for an RTS or 1 to 8 for the other types, an EAGER_FIRST or RTS has a
+total of zero or above 1 MiB, an EAGER_NEXT does not continue the connection's newest open eager
+message at the next offset, or a DATA packet fails the checks below.
 
-An EAGER_FIRST allocates a tracker entry and appends it to its receive connection's list. Payload
-is written at ``addr + offset`` with AXI4 INCR bursts of 32-byte beats and ID 0, one burst per
-packet or two where it crosses a 4 KB boundary, with WSTRB covering only the message's bytes on a
-short last beat. A poisoned flit is written with WSTRB zero, and the other flits of its packet are
-written normally. Up to 8 bursts are outstanding. Writes of different messages, and the bursts of
-one message, may reach memory in any order, so two messages aimed at the same bytes leave either
-one's data.
+An EAGER_FIRST or an RTS allocates a tracker entry and appends it to its receive connection's
+list, so the list is in sequence order. Payload is written at ``addr + offset`` with AXI4 INCR
+bursts of 32-byte beats and ID 0, one burst per packet or two where it crosses a 4 KB boundary,
+with WSTRB covering only the message's bytes on a short last beat. A poisoned flit is written with
+WSTRB zero, and the other flits of its packet are written normally. Up to 8 bursts are
+outstanding. Writes of different messages, and the bursts of one message, may reach memory in any
+order, so two messages aimed at the same bytes leave either one's data.
+
+Rendezvous. An RTS stores the address, total length and immediate in its entry and asks the
+injection side for a CTS, which carries the entry's index in ``tracker``, the RTS's ``xfer``,
+``seq`` and ``gen``, and the connection's ``remote_conn`` in ``conn``, addressed to the RTS's
+source. The CTS always finds room in the response queue (see Protocol rules). The entry is then
+open for DATA. DATA packets may arrive on either host output and in any order. A DATA packet
+is accepted, and its payload written at the entry's ``addr + offset``, only if all of these hold:
+
+- its connection passes the checks above, with the connection's current generation;
+- ``tracker`` is below the number of tracker entries (256) and names an entry that was allocated
+  by an RTS and has not yet received all its blocks;
+- the entry was allocated for the packet's connection, generation and sequence number;
+- ``offset`` is a multiple of 256 and below the message's total;
+- ``len`` is 8, or for the message's last block, the number of 32-byte flits holding its
+  remaining bytes (``ceil((total - offset) / 32)``).
+
+A DATA packet that fails any of them is dropped with its payload, nothing is written, and both
+``drop_pkt`` and ``data_drop`` are counted. That includes a DATA packet for an entry that has
+received all its blocks, been released or been reused. Each accepted packet counts its 256-byte
+block, and the entry has all its bytes when as many packets have been accepted as the message has
+blocks. A block delivered twice is not detected, because the network delivers every packet once.
+Every RTS that passes the header checks is counted as ``rts_received``, whether it is given an
+entry or refused.
 
 A message is complete when all its bytes are accounted for and all its write responses are back.
 Its status is WRITE_ERR if any write response was SLVERR or DECERR (each counted as
 ``write_error``), else READ_ERR if any flit was poisoned, else OK. The entries of a receive
-connection are released in sequence order. The head entry, once complete, releases a receive
-completion and sends an ACK with its status to the sender. At the sender the ACK frees the window
-slot and releases the send completion, whose status is the ACK's, or READ_ERR if the sender read a
-poisoned beat for the message.
+connection are released in sequence order, whichever of them completes first, so an eager message
+behind a rendezvous message of the same connection waits for it. The head entry, once complete,
+releases a receive completion and sends an ACK with its status to the sender, and the entries
+behind it follow as they complete. Connections are released independently. At the sender the ACK
+frees the window slot and releases the send completion, whose status is the ACK's, or READ_ERR if
+the sender read a poisoned beat for the message.
 
-Tracker full. An EAGER_FIRST that finds all 256 entries in use is dropped with the rest of its
-message and answered with a NACK (status NACK). No receive completion is released and
-``nack_sent`` is counted.
+An entry is freed when its receive completion enters the completion queue, which holds at most
+four records. With the completion port held off, completed entries therefore stay in the tracker
+once the queue is full, ejection goes on, and the tracker fills.
+
+Response queue and request credits. CTS, NACK and ACK leave for the injection side through one
+response queue of 12 entries, in the order they were produced. Eight entries are kept for CTS
+and NACK, one for each VC 0 credit of the two host outputs (4 each), and ACKs may fill only the
+other four. A complete head entry therefore waits to be released while four ACKs are queued, and
+a CTS or NACK never waits for room. To keep this true, a VC 0 credit is returned only when all of
+these hold for its packet:
+
+- its tail flit has been taken;
+- its header has left the check stage;
+- its CTS or NACK, if it has one, has been taken by the injection side.
+
+The interface counts these per host output rather than per packet, so a credit can also wait
+behind a header still in the check stage or a CTS or NACK still queued for another packet of the
+same output, but it is never returned earlier than the rule allows. The credit reaches the
+router's ``out_credit`` two cycles after the last of the three events. A VC 5 credit reaches it
+one cycle after the response's tail is taken. With ``resp_ready`` held low, each host output therefore takes at most
+four request packets that need a CTS or NACK, and its responses are still taken.
+
+Tracker full. An EAGER_FIRST or RTS that finds all 256 entries in use is answered with a NACK
+(status NACK) and ``nack_sent`` is counted. The EAGER_NEXT packets of a refused eager message are
+dropped without being counted, and a refused RTS gets no CTS. No receive completion is released
+for a refused message. Its sequence number counts as received, unless it was preceded by a gap.
 
 Sequence gaps. The receiver expects the sequence numbers of a connection's messages in order,
 starting at zero after the connection is reset. A difference ``(seq - expected) mod 65536`` of 1
 to 32767 is a gap, meaning that earlier messages were lost in the network. The message is
 accepted, and just before its own completion a receive completion with status SEQ_GAP, the first
 missing sequence number, length zero and no ACK is released, and ``seq_gap`` is counted. A
-difference of 32768 or more is an old message, which is dropped and counted.
+difference of 32768 or more is an old message, which is dropped and counted. An RTS is checked the
+same way as an EAGER_FIRST.
 
 Message timeout. With ``MSG_TIMEOUT`` nonzero, a send message without an ACK or NACK that many
 cycles after its last packet was sent completes with status TIMEOUT (``tx_timeout``). A receive
-message that is not complete that many cycles after its first packet, or after the release of the
-message before it if that is later, completes with TIMEOUT and no ACK (``rx_timeout``). Either
-timeout may be detected up to 66 cycles late. Later packets or responses of such a message are
-dropped.
+message that is not complete that many cycles after its first packet (its RTS for a rendezvous),
+after the release of the message before it, or after the last packet of it that was accepted,
+whichever is latest, completes with TIMEOUT and no ACK (``rx_timeout``). The receive timer
+therefore measures inactivity, and a message whose packets arrive less than ``MSG_TIMEOUT``
+cycles apart never times out. A packet is accepted when its header passes the checks above (an
+EAGER_NEXT that continues the message, or a DATA packet for its entry). That is at least two
+cycles after its header is taken, later while the write path is full, and can be before its
+payload is taken. Only the head message of a connection is timed, and a later message's timer
+starts when it becomes the head. Either timeout may be detected up to 66 cycles late. Later
+packets or responses of such a message are dropped.
 
 Connection reset. SCONN_RESET completes every unanswered message of the connection with TIMEOUT,
 without counting it, and later responses to them are dropped. RCONN_RESET sets the expected
 sequence number to zero and closes the newest message. Entries that are already complete are still
 released with their completion and ACK, and incomplete ones are freed without either once their
-writes are back.
+writes are back. Until it is freed, an open rendezvous entry still takes DATA of its own
+generation, so software changes the generation with the reset.
 
 Completions
 ~~~~~~~~~~~
@@ -761,8 +1014,24 @@ Completions
 Completion records (``ck_cpl_t``) leave on the completion port. Send completions of one
 connection leave in sequence order, so an early NACK of a later message waits for the ACKs of the
 messages before it, and a send completion never leaves before the message's last packet has been
-injected. Receive completions of one connection leave in sequence order. Send and receive
+injected (its RTS for a rendezvous that ends without a CTS, its last queued DATA packet for a
+transfer cut by a reset). The status of a rendezvous follows the same rules as that of an eager
+message. Receive completions of one connection leave in sequence order. Send and receive
 completions alternate when both wait, and the order between connections is free.
+
+A connection reset does not reorder send completions, although the new messages are numbered from
+zero again. The messages issued before SCONN_RESET complete, in sequence order among themselves,
+ahead of every message issued after it. An old message is released once the messages before it
+have completed and its last packet has been injected, whatever the new numbering, so it never
+waits for a new message with the same number and its entry is freed with its completion.
+
+- Old messages whose last packet had left before the reset complete with TIMEOUT right after it,
+  unless they were already answered.
+- An old rendezvous that had its CTS completes once its queued DATA packets have been injected
+  (see Messages). A message issued after the reset therefore waits for old DATA for at most the
+  injection of those 8 packets, which lie ahead of its own packets in any case.
+- An old eager message, or an RTS, that had not left at the reset is still sent, and it completes
+  after its last packet. It is ahead of the new messages in its host port's message queue.
 
 .. list-table:: Completion record
    :header-rows: 1
@@ -798,9 +1067,22 @@ completions alternate when both wait, and the order between connections is free.
 Protocol rules
 ~~~~~~~~~~~~~~
 
-Request ejection waits only on response injection space and on the AXI write channel.
-Responses always sink. Completion back-pressure stalls command acceptance and, at the receiver,
-the release of completed entries, never the ejection of responses.
+Request ejection never waits on response injection space. A request header waits in the check
+stage only for room in the write path's queues, which drain through AW and W, and for the one or
+two cycles in which a release of its own connection, an ACK entering the response queue, or a
+connection reset is applied. It never waits for the response queue, the completion port or the
+entries of another message. When the injection side stops taking responses, the interface holds
+back VC 0 credits instead (see Response queue and request credits), so the router stops
+delivering requests to the host outputs while their responses go on being taken.
+
+Responses always sink. One response header per cycle is taken from the two host outputs,
+alternately when both offer one, and is handed to the injection side in the next cycle. A poisoned
+response is dropped and counted (``drop_pkt``).
+
+Completion back-pressure stalls command acceptance and, at the receiver, the release of completed
+entries. While the completion port is held off, request headers, DATA and writes go on, CTS and
+NACK still leave, and the tracker fills until further first packets are refused (see Tracker
+full). Completions and ACKs then resume in sequence order once the port takes records again.
 
 Registers
 ---------
@@ -829,20 +1111,318 @@ Errors
    * - tracker full at allocation
      - message dropped, NACK to the sender, status NACK there, ``nack_sent`` counted
    * - packet matching no state
-     - dropped, ``drop_pkt`` counted
+     - dropped, ``drop_pkt`` counted, or ``cts_drop`` for a CTS at the sender
    * - misaligned or oversized command
      - completion with BAD_CMD at once, nothing sent, ``cmd_error`` counted
    * - AXI read error
      - beat sent poisoned, both completions carry READ_ERR, ``read_error`` counted
    * - AXI write error
      - receive completion and ACK carry WRITE_ERR, ``write_error`` counted
+   * - wake error (PHY not in low power 256 cycles after ``lp_req`` rose, or link not up 4,096
+       cycles after it fell)
+     - the link wakes or goes on training, ``wake_error`` counted for the port
    * - APB access to an unmapped address
      - PSLVERR, read data zero, nothing written
 
-Every counted event sets its interrupt status bit.
+Every counted event of this table except ``crc_error`` and ``seq_error`` also sets its interrupt
+status bit.
 
 Power
 -----
 
-The power manager is not yet implemented. ``phy_tx.lp_req`` is held low and ``lp_ack`` and
-``wake_det`` are ignored.
+A port that has carried nothing for a while is put into low power. The power manager
+``ck_pwr`` keeps an idle counter per router port. When a torus port has been idle for
+``PWR_IDLE`` cycles, its link negotiates entry with the partner by link-control words and then
+asks its PHY for low power, and the router's units of that port stop their clocks. Any demand on
+the port wakes it through the PHY handshake, and the link retrains before it carries flits again.
+Host ports have no handshake. Their router units stop their clocks when the port and the network
+interface have been idle for the same count. The allocators stop their clocks while no port has
+demand and every input is empty. ``ck_pwr``, ``ck_csr``, the link's power control and the PHY
+sideband stay clocked.
+
+``PWR_IDLE`` of zero, the reset value, disables low power. Values 1 to 15 act as 16, so one-cycle
+pulses of the router and the interface settle before a clock stops. Writing zero while ports are
+in low power wakes them.
+
+Port states
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - code
+     - torus port
+     - host port
+   * - ON
+     - 0
+     - normal operation, also while the link is down or training after a reset
+     - clocks running
+   * - ENTRY
+     - 1
+     - entry handshake from LP_REQ or LP_ACK until the PHY reports low power
+     - not used
+   * - LOW
+     - 2
+     - PHY in low power (``lp_ack`` high), port clocks may stop, replay buffer asleep
+     - router units of the port gated
+   * - WAKE
+     - 3
+     - from ``lp_req`` falling until the link is up again
+     - not used
+
+The link's own status (``LINK_STATUS``) shows low power (3) from the cycle ``lp_req`` rises
+until the link starts training after the wake, then training (1) and up (2). During the entry
+handshake it still shows up.
+
+Idle and demand
+~~~~~~~~~~~~~~~
+
+A torus port ``p`` is idle in a cycle when all of these hold:
+
+- ``out_demand[p]`` is low and ``in_empty[p]`` is high (see Router core ports),
+- the link is up, in state ON, and its ``pwr.idle`` is high: every sequenced word it sent has
+  been acknowledged, no replay runs and no REPLAY is due, its receiver is not waiting for a
+  replay, no packet is open in either direction, no flit is offered on ``tx_valid`` and
+  ``rx_free_valid`` is low.
+
+A host port ``p`` is idle when ``out_demand[p]`` is low, ``in_empty[p]`` is high and both
+``ck_inject`` and ``ck_eject`` report ``idle``.
+
+The counter of a port counts consecutive idle cycles and restarts at zero on any cycle that is
+not idle and on a refused entry. A torus port requests low power (``pwr_ctl.request``) in a cycle
+in which it is idle and was idle in each of the ``PWR_IDLE`` cycles before it. Demand
+(``pwr_ctl.wake``) is ``out_demand[p]`` or not ``in_empty[p]``, or ``PWR_IDLE`` zero. Demand wins
+in every cycle: when traffic arrives in the cycle in which the count expires, the port is not
+idle in that cycle, so no request is made and the count restarts.
+
+Entry handshake
+~~~~~~~~~~~~~~~
+
+The three words are link-control words. Like every control word they carry the link region, so
+the ACK and every credit that was due reach the partner with them. The argument is a request
+number: a link adds one (modulo 256) for every LP_REQ it sends and sends the new value with it,
+and LP_ACK and LP_NAK carry the number of the LP_REQ they answer. The number lets a requester
+ignore an answer to a request it has already given up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - sent by
+     - meaning
+   * - LP_REQ
+     - requester
+     - this side is idle, has nothing unacknowledged and asks for low power
+   * - LP_ACK
+     - responder
+     - this side agrees, sends nothing more and follows the requester into low power
+   * - LP_NAK
+     - responder
+     - this side refuses
+
+The requester sends LP_REQ when ``pwr_ctl.request`` is high and ``pwr_ctl.wake`` low in the same
+cycle, the link is up and idle, and no handshake is in progress. From that cycle the link takes
+no flit from the router (``tx_ready`` low) and sends no sequenced word. After a refusal it sends no
+new LP_REQ until ``request`` has been low for a cycle. Once it has decided to send LP_REQ the
+requester finishes the handshake, even if demand arrives in the meantime. It then enters low power and
+wakes again at once.
+
+A word that arrives on ``phy_rx`` in cycle ``r`` is acted on in cycle ``r + 4``, after its ACK
+and credits have been applied. The responder answers a good LP_REQ as follows.
+
+- Up, idle, ``pwr_ctl.wake`` low and no handshake in progress: it sends LP_ACK and waits for the
+  requester's PHY to go low. From LP_ACK on it takes no flit and sends no sequenced word.
+- Up and not idle, or ``pwr_ctl.wake`` high: it sends LP_NAK and carries on.
+- Waiting after its own LP_ACK: it sends LP_ACK again, with the new number, and restarts its
+  wait.
+- Not up: it ignores the word, and the requester's wait runs out.
+
+The requester, waiting after LP_REQ, acts on what it receives.
+
+- LP_ACK with its own number: it enters low power. An LP_ACK with another number, or one that
+  arrives before its LP_REQ has left, is ignored.
+- LP_REQ (both sides asked at once): it answers with LP_ACK and keeps waiting for the answer to
+  its own LP_REQ. If its own LP_REQ has not left yet, it sends LP_ACK instead and becomes the
+  responder. So each side enters on the answer to its own request, and a side that has given up
+  its request meanwhile still decides for itself.
+- ``lock`` low after its LP_REQ has left: the partner has already entered, and it enters too.
+  ``lock`` low before that ends the handshake and retrains as usual.
+- LP_NAK with its own number, NAK, REPLAY, a good sequenced word or TRAIN: the handshake ends,
+  ``pwr.refused`` pulses, and the link carries on as up (a TRAIN word retrains as usual).
+- None of the above within 512 cycles after its last handshake word left: the handshake ends and
+  ``pwr.refused`` pulses.
+
+The responder, waiting after LP_ACK, enters low power when ``lock`` falls after its LP_ACK has
+left (``lock`` low before that ends the wait and retrains). NAK, REPLAY, a good
+sequenced word or TRAIN end its wait, and so do 512 cycles without ``lock`` falling. Both waits
+are longer than an answer's trip and the PHY's 256-cycle entry limit together, so a side never
+gives up while its partner is still entering. On both sides a CARRIER or an LP_NAK that answers
+nothing changes nothing, and a bad word is ignored by the handshake, though the receiver still
+answers it with a NAK.
+
+Entering low power, a link stops choosing words, lets the word in its pipeline leave, and raises
+``lp_req`` no later than four cycles after the cycle in which it acts. Its receiver's NAK state
+is cleared, because every sequenced word of the partner has been acknowledged and a bad word seen
+since can only have been a control word. Words still in flight when a PHY enters low power may be
+lost. The handshake does not depend on them, because neither side sends anything after its last
+handshake word and a waiting side follows a partner whose ``lock`` falls.
+
+PHY sideband
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``phy_tx.lp_req``
+     - out
+     - asks the PHY for low power while high, wakes it on falling
+   * - ``phy_rx.lp_ack``
+     - in
+     - this side's PHY is in low power
+   * - ``phy_rx.wake_det``
+     - in
+     - the partner's PHY is waking
+
+The link raises ``lp_req`` only in a cycle in which ``phy_tx.valid`` is low, and sends nothing
+from then until it trains after the wake. The PHY asserts ``lp_ack`` once it is in low power.
+While either PHY is in low power or waking, the other side sees ``lock`` low. ``wake_det`` must
+stay high for at least two cycles, and a link notes it within one. The link holds ``lp_req``
+until ``lp_ack`` rises, even when demand arrives first. If ``lp_ack`` has not risen 256 cycles
+after ``lp_req`` rose, that is a wake error, and the link drops ``lp_req`` and wakes. From the cycle ``lp_req`` rises until training starts, the link
+ignores ``phy_rx.valid`` and ``lock``.
+
+Wake
+~~~~
+
+A link in low power wakes on demand (``pwr_ctl.wake``), on ``wake_det``, on a credit change that
+is due to the partner, or when its enable bit is cleared (it then goes down). ``wake_det`` seen
+at any time after the handshake began is remembered, because the partner may wake before this
+side's PHY has reached low power. A link in low power drops ``lp_req`` in the cycle after the
+cause appears. A link that has to wake before ``lp_ack`` rises drops it two cycles after
+``lp_ack`` rises.
+
+To wake, the link drops ``lp_req`` (port state WAKE). The partner sees ``wake_det`` and drops its
+own. When ``lp_ack`` has fallen the link starts training, exactly as after a loss of sync:
+sequence numbers, replay buffer and credit state are kept, and bring-up runs as described under
+Bring-up. Wake always retrains, because the PHY gives no other sign that both receivers have lock
+again, and training also detects a partner that was reset while this side was asleep. The time
+from demand to the first flit on ``phy_tx`` is therefore the PHY's wake delay plus one training,
+about 80 cycles with the 40-cycle round trip.
+
+Replay around low power. Entry needs every sequenced word acknowledged and no NAK due, so a
+link never wakes with words to resend. A word corrupted just before entry leaves its sender not
+idle and its receiver waiting, so entry waits until the replay has delivered it, exactly once. A
+word corrupted after the wake is replayed as on any up link. If a partner was reset while the
+link slept, the wake ends in the partner-reset actions of the bring-up.
+
+A link in training whose ``lock`` has been low for 1,024 cycles in a row wakes a partner that
+may be left in low power: it raises ``lp_req`` until ``lp_ack`` rises, or for 256 cycles, and drops
+it again, which shows the partner ``wake_det``. It repeats this while ``lock`` stays low. Port
+state and status stay as in training.
+
+Wake error
+~~~~~~~~~~
+
+A wake error is a PHY that does not reach low power within 256 cycles of ``lp_req`` rising, or a
+link that is not up again within 4,096 cycles of ``lp_req`` falling. The link reports it once per
+wake with a one-cycle ``pwr.wake_error`` pulse and goes on training. ``ck_pwr`` passes it on as the
+port's ``wake_error`` event, which is counted and raises the interrupt.
+
+Clock enables and SRAM sleep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ck_pwr`` drives the router's clock enables. Each enable is high whenever its unit can receive
+work in that cycle, so raising it never lags demand.
+
+- ``port_clk_en[p]`` of a torus port is low only while the port is in state LOW with
+  ``out_demand[p]`` low and ``in_empty[p]`` high. It rises in the same cycle as
+  ``out_demand[p]``, before any grant to the output, and stays high from the start of the wake.
+  No flit and no credit can arrive in low power, because the link is not up.
+- ``port_clk_en[p]`` of a host port is low only after ``PWR_IDLE`` idle cycles of the port, and
+  rises in any cycle in which ``out_demand[p]`` is high, ``in_empty[p]`` is low or either
+  interface unit is not idle. ``ck_inject`` must lower ``idle`` no later than the cycle in which
+  it presents a flit, and ``ck_eject`` must keep it low while it holds a packet or owes a credit.
+- ``alloc_clk_en`` is low only after ``PWR_IDLE`` cycles in which every ``out_demand`` is low and
+  every ``in_empty`` high, and rises in the first cycle in which that no longer holds.
+- ``pwr_ctl.ram_sleep`` puts the link's replay buffer SRAM to sleep while the port is in state
+  LOW, when the buffer holds nothing unacknowledged. It has no effect in other states. The input
+  buffer banks sleep inside the router while ``in_empty[p]`` is high and ``port_clk_en[p]`` low.
+- Inside ``ck_link`` the receive and transmit datapaths, the replay buffer included, stop their
+  clock while the port is in state LOW.
+
+The network interface is not clock gated. Its command port, APB writes and AXI responses would
+each have to raise an enable in the cycle they arrive, and its ``idle`` outputs are used only for
+the host ports' enables.
+
+A port never stops its clocks with a flit, a credit or an ACK inside it. ``ck_pwr`` and ``ck_link``
+check this with assertions: a gated port has ``in_empty`` high, ``out_demand`` low and its link
+in state LOW, and a link in low power has nothing unacknowledged, no NAK due and no ACK change
+unsent.
+
+Power ports
+~~~~~~~~~~~
+
+Each ``ck_link`` has these ports in addition to those of the link layer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``pwr_ctl.request``
+     - in
+     - port idle for the programmed count, send LP_REQ when possible
+   * - ``pwr_ctl.wake``
+     - in
+     - demand: refuse the partner's LP_REQ, wake from low power
+   * - ``pwr_ctl.ram_sleep``
+     - in
+     - replay buffer SRAM asleep, effective only in state LOW
+   * - ``pwr.state``
+     - out
+     - port state ON, ENTRY, LOW or WAKE (``ck_pwr_state_e``)
+   * - ``pwr.idle``
+     - out
+     - the link condition of an idle port, as above
+   * - ``pwr.refused``
+     - out
+     - one-cycle pulse, the link's LP_REQ was refused or not answered
+   * - ``pwr.wake_error``
+     - out
+     - one-cycle pulse, wake error
+
+``ck_pwr`` has these ports. Port index ``p`` is a router port, link ``l`` is router port ``l``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``cfg.idle``
+     - in
+     - ``PWR_IDLE``
+   * - ``out_demand[p]``, ``in_empty[p]``
+     - in
+     - from the router
+   * - ``port_clk_en[p]``, ``alloc_clk_en``
+     - out
+     - to the router
+   * - ``link_pwr[l]``, ``link_pwr_ctl[l]``
+     - in, out
+     - ``pwr`` and ``pwr_ctl`` of link ``l``
+   * - ``inject_idle``, ``eject_idle``
+     - in
+     - ``idle`` of ``ck_inject`` and ``ck_eject``
+   * - ``state[p]``
+     - out
+     - port state (``ck_pwr_state_e``)
+   * - ``evt[p]``
+     - out
+     - ``entry`` in the cycle after the port reaches LOW, ``wake`` in the cycle after it leaves
+       LOW, ``wake_error`` passed on from the link (``ck_pwr_evt_t``)

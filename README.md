@@ -35,108 +35,126 @@ active-low reset.
 
 - Six torus links: CRC-32 sidewords that tell sequenced, poisoned and link-control words apart,
   8-bit sequence numbers, go-back-N replay from a 64-word buffer with replay markers, cumulative
-  per-VC credits and ACK in headers and carrier words, keepalive carriers, bring-up by training
-  words, loss-of-sync recovery and partner-reset recovery (poisoned filler, credit counts rebuilt
-  from one training word).
+  per-VC credits and ACK in headers, CARRIER words only when the replay or credit deadline of 14
+  cycles would pass, keepalive carriers, bring-up by training words, loss-of-sync and
+  partner-reset recovery.
+- Low-power idle per link port: entry after the programmed idle count through LP_REQ, LP_ACK and
+  LP_NAK words and the PHY power sideband, wake on demand or on the partner's wake, retraining
+  and replay after wake, wake errors as an interrupt source. The power manager `ck_pwr` gates the
+  clocks of each port's input and output unit and of the allocators, and idle SRAM banks and
+  replay buffers sleep. Every SRAM macro's clock is gated by its own access.
 - Router core: two-bank input buffers with per-VC packet lists and second-packet bids,
   lookahead dimension-order and minimal-adaptive routing, dateline VC pairs, escape VCs under the
-  bubble rule, separable VC and switch allocation with age priority and output holds against
-  starvation, 8 x 8 crossbar, output units with per-VC packet credits, reservations and a shared
-  pool.
+  bubble rule, separable VC and switch allocation with age priority, output holds against
+  starvation and outputs reserved ahead of a packet's tail, 8 x 8 crossbar, output units with
+  per-VC packet credits, reservations and a shared pool.
 - Network interface: four command queues, send connections with windows, generations and 16-bit
-  sequence numbers, eager messages on the ordered class, AXI4 8-beat reads split at 4 KB, a
-  staging buffer that takes a beat and gives a flit every cycle, poisoned flits for read errors;
-  at the receiver a 256-entry tracker with per-connection lists, AXI4 writes with WSTRB,
-  completions in sequence per connection, ACK and NACK, sequence-gap detection and message
-  timeouts at both ends.
-- APB registers for configuration, connection tables, counters and one interrupt, with the C
-  header `sw/ck_icn_regs.h`.
+  sequence numbers; eager messages on the ordered class; rendezvous above `EAGER_MAX` in adaptive
+  mode (RTS on the ordered class, CTS on the adaptive response class, DATA on the adaptive VCs
+  alternating between H0 and H1, many transfers interleaved packet by packet); AXI4 8-beat reads
+  split at 4 KB; poisoned flits for read errors. At the receiver a 256-entry tracker with
+  per-connection lists, DATA placed at base plus offset in any order, AXI4 writes with WSTRB,
+  completions and ACKs released in sequence per connection, NACK on a full tracker, response
+  space reserved for every request credit so that responses always sink, sequence-gap detection
+  and message timeouts at both ends.
+- APB registers for configuration, connection tables, power idle count and state, error,
+  power and performance counters and one interrupt, with the C header `sw/ck_icn_regs.h`.
 
-Not yet built: the rendezvous and adaptive message transfers in the network interface (every
-message is sent eager), the power manager, the 4 x 4 x 2 torus testbench, synthesis, layout,
-coverage and formal targets. See Known issues.
+Not yet built: the coverage and formal targets and `make pnr`. The network interface is not
+clock gated. See Known issues.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, `rtl/ck_icn.f` lists it in compile order; `rtl/lint_waivers.vlt` holds every lint waiver with its reason |
-| `dv/` | testbenches: `dv/router`, `dv/link`, `dv/top` and unit benches, bus-functional models and the reference model in `dv/common`, the rumur model in `dv/model`, the mutant table in `dv/mutants` |
-| `doc/` | `interface.rst` (ports, formats, protocol, registers), `design_review.rst` |
+| `dv/` | testbenches: `dv/router`, `dv/link`, `dv/top` (two nodes), `dv/torus` (any torus up to 4 x 4 x 2) and unit benches; bus-functional models and the reference model in `dv/common`; rumur models in `dv/model`; the planted-fault table in `dv/mutants` |
+| `doc/` | `interface.rst` (ports, formats, protocol, registers), `registers.rst`, `design_review.rst`, `flow.rst` (synthesis and power flow) |
 | `sw/` | `ck_icn_regs.h`, the register header for software |
-| `syn/` | Yosys elaboration script and macro declarations |
-| `scripts/` | test runner and mutant script |
+| `syn/` | Yosys elaboration script, flow configuration, constraints, timing and power scripts, macro declarations |
+| `scripts/` | test runner, planted-fault script, SAIF activity reader |
 
 ## Running
 
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the behavioural build and on the ASAP7 macro build |
-| `make elab` | Yosys (read_slang) elaboration, fails on any latch other than the clock gate's, a combinational loop, or an undriven or multiply driven net |
-| `make test` | builds and runs every test in `dv/*/tests.list` with Verilator, assertions on, random initial state, fixed seeds; `make test TESTS=regex` runs a subset |
+| `make elab` | Yosys (read_slang) elaboration, fails on any latch other than the clock gates', a combinational loop, or an undriven or multiply driven net |
+| `make test` | builds each testbench once and runs every test in `dv/*/tests.list` in parallel with Verilator, assertions on, random initial state, fixed seeds; `make test TESTS=regex` runs a subset |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make model` | rumur model of the link retry and credit protocol (outside CI) |
-| `.ci/run` | lint, elab, test and mutants, ending with `N passed, N failed` (118 passed, 0 failed on the last run, with 3 known test failures and 7 open survivors reported) |
+| `make torus` | the 200,000-cycle 4 x 4 x 2 runs of `dv/torus/long.list` (outside CI) |
+| `make synth` | OpenROAD flow synthesis of the full-size design on ASAP7 with its SRAM macros, then OpenSTA at the slow corner (outside CI) |
+| `make power` | OpenSTA power of the synthesized netlist with simulated activity, loaded and idle (outside CI) |
+| `make model` | rumur models of the link retry, credit and low-power protocol (outside CI) |
+| `.ci/run` | lint, elab, test and mutants, ending with `N passed, N failed` |
 
-The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Python 3 and rumur.
+The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, OpenROAD flow scripts with
+OpenSTA, Python 3 and rumur. The torus testbench is built with C++ optimization and Verilator
+threads (`dv/torus/build.flags`), the other testbenches without optimization, because their
+timing processes take gcc too long to optimize.
 
 ## Measured results
 
-Figures from the tests named, run with `make test` on the design as it stands.
-
-| figure | target | measured | test |
+| figure | target | measured | measured by |
 |---|---|---|---|
 | header through the router at zero load | at most 4 cycles | 4 cycles | `router_latency` |
 | command to first flit on a torus link, memory at minimum latency | at most 14 cycles | 10 cycles | `top_latency` |
-| single router, uniform random maximum packets, lowest output | 85 % | 85.3 % (seed 1) | `router_throughput` |
-| AXI read data channel busy, injection at full load | 95 % | 100 % | `inject_unit_throughput` |
+| single router, uniform random maximum packets, lowest output | 85 % on every run | 87.7 % to 91.3 % over eight seeds, 20,000-cycle window | `router_throughput`, `router_throughput_2` to `_8` |
+| AXI read data channel busy, injection at full load | 95 % | 100 % eager, 100 % with rendezvous | `inject_unit_throughput`, `inject_unit_rdv_throughput` |
 | AXI write channel busy, both host outputs loaded | 95 % | 99.8 % | `eject_unit_throughput` |
+| link words other than headers and payload, both directions at full rate | none needed | 0.00 %, no replay-buffer stall | `link_unit_full_rate` |
 | sideword errors of 1 to 3 bits that change kind or sequence | none | none (exhaustive) | `crc_distance` |
-| rumur model of link retry and credits | no error | no error in 3 runs (1.2 M, 4.6 M and 1.0 M states, 3 minutes) | `make model` |
-| 4 x 4 x 2 torus, accepted load and loss under errors | 55 %, 5 % | not run | none yet |
-| idle power over power at 40 % load | 10 % | not run | none yet |
+| command to first flit after every link and host port was in low power | none set | 73 cycles | `top_idle_resume` |
+| rumur models of link retry, credits and low power | no error | no error in five runs (1.2 M to 7.1 M states) | `make model` |
+| 4 x 4 x 2 torus, accepted load at full offered load | 55 % of bisection capacity | 32.2 % in ordered-only mode, 17,000-cycle window | `torus_432_load_short` |
+| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 | at most 5 % | not measured (the short run's windows are too short to settle) | `torus_432_errors_short` |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -1,428 ps (669,804 cells, 147,778 um2) | `make synth` |
+| idle power over power under load | at most 10 % | 71.9 % (two-node activity, see Known issues) | `make power` |
+| torus simulation speed, 3 x 3 x 1 | none set | about 1,200 cycles per second | `torus_331_random` |
 
 ## Known issues
 
-- The rendezvous (RTS, CTS, adaptive DATA) is not built in the network interface, so every
-  message is sent eager on the ordered class and arriving RTS, CTS or DATA packets are dropped
-  and counted. The router core itself routes adaptive and escape VCs.
-- The power manager is not built. `phy_tx.lp_req` is held low and `link_wake_replay` is listed as
-  a known failure because no low-power state can be entered.
-- `top_node_reset` fails: after node 1 is reset in mid-traffic, a request it sends carries a
-  sequence number that the reference model does not expect, and the data of two messages are
-  then matched to the wrong messages. Not yet diagnosed, so it may be in the design or in the
-  reference model.
-- The router throughput target is met with little margin: 85.3 % on the listed seed. In
-  development runs of the same test on other seeds the lowest output ranged from 83.5 % to
-  88.6 %, below 85 % on two seeds of ten.
-- Carrier words take about a fifth of the link's words when both directions run at full rate,
-  because an ACK or credit change forces a carrier after two cycles without a header. This was
-  counted in a development run of `link_unit_full_rate`, which does not report it. It will cost
-  torus throughput.
-- `lost_packet` counts only the packet cut at each end of a partner reset; whole packets dropped
-  from the replay buffer are counted as `lost_word`.
-- The interface issues at most 64 messages at a time over all connections, so one sender cannot
-  fill a receiver's 256 tracker entries. The NACK test runs on a build with a 32-entry tracker.
-  A single stream to one destination keeps the AXI read channel 89 % busy (8 of 9 cycles).
-- Message timeouts are detected up to 66 cycles late.
-- Resetting a transit node can lose messages between two other nodes. The receiver reports the
-  sequence gap and both ends time out, but the three-node test of this case is not written.
-- The 4 x 4 x 2 torus run, synthesis and timing at 360 MHz, power, layout, coverage and formal
-  proofs have not been run. Allocation timing in one 2.78 ns cycle is the main timing risk.
-- Planted test faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): 29 of
-  the 30 are drawn, the power manager's one waits for that unit. Six survivors have no killing
-  test yet and are listed in the table's open column (M09, M16, M17, M20, M21, M26), one (M27)
-  is thought equivalent but not proved, and one (M06) is waived as equivalent with its reason.
-  `make mutants` reports the open rows as known issues.
-- `top_nack_window` fails: with the 32-entry tracker full, no NACK is sent and no message
-  completes, even after completions are released. Reading `ck_eject_msg` shows one cause: a
-  header, a NACK included, waits while a completed entry of its connection, or any completed
-  entry in the NACK's case, waits in the release stage for the completion port. Request ejection
-  can so wait on the completion port, against the protocol rule. Not yet fixed, and the hang after
-  the release is not yet explained.
-- `.ci/run` took 17 minutes on a clean clone (9 for lint, elab and tests, 8 for the planted
-  faults), above the ten-minute aim, because every planted fault needs a testbench build.
-- Test binaries are built without C++ optimization, because the testbenches' timing processes
-  become single functions that gcc takes over half an hour to optimize. The top-level tests run
-  at several hundred cycles per second.
+- Timing is not met. `make synth` (run on the design before the last router and interface
+  changes) gives a worst setup slack of -1,428 ps. Every failing path starts at the input
+  buffer's joined-slot state, runs through switch allocation (about 2 ns) and ends in a register
+  updated by the grant in the same cycle: the input buffer's bids, the VC allocator's age
+  counters, the output credit state and the per-port counters of `ck_csr` (-1,194 ps). The
+  allocator has since been reworked to arbitrate from registered state only, and a per-unit
+  estimate puts the path at about 3.4 ns against 2.7 ns. A second step, registering the VC
+  allocator's choices one cycle ahead, is not in the design. `make synth` has not been rerun on
+  the current design. About 600 ps of the reported path is a serial buffer chain that placement
+  would replace by a tree.
+- Idle power is 71.9 % of loaded power against the 10 % target (`make power`). That run took
+  its activity from the two-node top testbench, and its idle case never programs `PWR_IDLE`, so
+  no port entered low power. The fake SRAM libraries charge energy on every clock edge, which
+  gave 24 mW of the first estimate. The macro clocks are now gated by their access, and the
+  per-port clock gating of `ck_pwr` is in the design, but neither is in a power figure yet. The
+  torus testbench's power run (`dv/torus/tb_power.f`) has not been used for `make power`.
+- The 4 x 4 x 2 torus accepts 32.2 % of bisection capacity in ordered-only mode against the
+  target of 55 %. The 200,000-cycle runs of `make torus`, the adaptive-mode runs and the loss
+  under link errors have not been completed. A 4 x 4 x 2 run simulates about 55 cycles per
+  second on a loaded machine, so a 200,000-cycle run takes about an hour.
+- `router_second_bid` fails: a second packet of a VC no longer leaves while its head waits on
+  an output held by another input, since outputs are reserved ahead of a packet's tail.
+  Throughput still meets the target on all eight seeds.
+- `link_lp_crc_credit` fails. When a NAK crosses an LP_ACK, the side that sent LP_ACK ends its
+  wait and stays up while the other side enters low power. The awake side then sees `lock` fall,
+  retrains and raises a retrain interrupt, and the link is out for about 1,070 cycles (nothing is
+  lost). During that retraining the link raises `lp_req` for its wake pulse while it sends
+  TRAIN words, which the specification does not allow.
+- Demand that arrives just after LP_REQ has left waits for both PHYs to enter and wake again,
+  about 630 cycles plus the wake delay, instead of cancelling the entry. No test measures it.
+- The network interface is not clock gated, because its command, APB and AXI inputs would each
+  have to raise an enable in the cycle they arrive.
+- A CTS or NACK still waits one cycle in the header stage when an ACK enters the response queue
+  in the same cycle. The two-node burst of 64 rendezvous messages each way, written from the
+  review case, is not yet a test.
+- Planted test faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): one
+  row left the table because its line is gone, and the interface and the power manager drew one
+  new row each, so the table holds 30 rows. M10 and M21 survive and are listed in the table's
+  open column. M06 and M27 are waived as equivalent in effect, each with its reason, but neither
+  is proved.
+- Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker
+  entry is not detected.
+- `.ci/run` took 30.6 minutes on a clean clone on a machine loaded by other builds (the aim is
+  ten minutes). The testbenches are built once and tests and planted faults share the cores.
