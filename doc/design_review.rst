@@ -35,8 +35,7 @@ case, or says that it is not yet written.
        output wait for a tail for ever.
      - serious
      - The receiver completes the packet with poisoned filler flits up to its announced length.
-     - ``link_partner_reset_a`` and ``link_partner_reset_b``; ``top_node_reset``, which fails
-       and is listed as a known issue.
+     - ``link_partner_reset_a`` and ``link_partner_reset_b``; ``top_node_reset``.
    * - After a partner reset the fresh side starts its counts at zero while the surviving input
        still holds its old packets, and can overfill it, escape included.
      - serious
@@ -56,8 +55,8 @@ case, or says that it is not yet written.
    * - Ordered traffic only through H0 caps the torus at 51.6 % of bisection.
      - serious
      - The ordered pair's host port is the parity of the sum of both nodes' coordinates.
-     - the top-level reference model checks every packet's host port; the 4 x 4 x 2 torus run is
-       not yet written.
+     - the reference model checks every packet's host port; ``torus_432_load_short`` measures
+       32.2 % of bisection capacity in ordered-only mode, which misses the target and is listed.
    * - Dimension-order ties always going + overload the + links of rings of even size.
      - serious
      - Ties are broken by the parity of the current coordinate, which is the source's at the
@@ -67,7 +66,7 @@ case, or says that it is not yet written.
      - serious
      - A saturated wait counter marks an old head, and two round-robin arbiters run in parallel
        per output, old first.
-     - synthesis timing of the allocation stage: not yet run.
+     - ``make synth``: the allocation stage still fails by 1,428 ps and is listed.
    * - Head-only bids cannot reach 85 % per output.
      - serious
      - A VC may bid with its second packet when its head waits on a busy output and the second is
@@ -90,7 +89,8 @@ case, or says that it is not yet written.
    * - ASAP7 fake macros leak 129 uW each with no sleep pin, which sets a floor under idle power.
      - risk
      - Power is estimated from the first synthesis and no macro is added without a reason.
-     - power estimate: not yet run.
+     - ``make power``: idle is 71.9 % of loaded power, mostly clock power of macros and flops,
+       and is listed.
    * - Packet-mode switching can starve a packet for ever: with two backlogged inputs whose free
        cycles are out of phase, the waiting packet's input and output are never free together.
      - serious
@@ -103,7 +103,7 @@ case, or says that it is not yet written.
      - serious
      - Every packet carries a 4-bit connection generation, which software changes at every
        connection reset. Packets of another generation are dropped.
-     - ``top_node_reset``, which fails and is listed as a known issue.
+     - ``top_node_reset`` and ``torus_old_gen``, which fails and is listed.
    * - Training words with occupancy alone give no credit baseline that matches it, because the
        surviving buffer drains during training.
      - serious
@@ -118,7 +118,7 @@ case, or says that it is not yet written.
      - The receiver checks message sequence numbers and reports a gap. Both ends have a
        programmable message timeout with error status and interrupt.
      - ``eject_unit_errors`` (sequence gap), ``eject_unit_timeout`` and
-       ``inject_unit_timeout``; the transit-node case needs three nodes and is not yet written.
+       ``inject_unit_timeout``; ``torus_transit_reset``, which fails and is listed.
    * - With the sequence number XORed into the CRC, one bit error in the sideword can make the
        next word pass as the expected one, so a payload is duplicated and one lost.
      - serious

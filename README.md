@@ -134,6 +134,19 @@ timing processes take gcc too long to optimize.
   target of 55 %. The 200,000-cycle runs of `make torus`, the adaptive-mode runs and the loss
   under link errors have not been completed. A 4 x 4 x 2 run simulates about 55 cycles per
   second on a loaded machine, so a 200,000-cycle run takes about an hour.
+- Four torus tests fail and are listed as known failures in `dv/torus/tests.list`, none yet
+  diagnosed. `torus_tracker_full`: once the trackers fill (257 messages open), no packet is
+  delivered for 20,000 cycles. `torus_old_gen`: a 64 KB rendezvous after a connection reset at
+  both ends stops with its packets from 25 on never delivered. `torus_resets`: after a node
+  reset, a receive completion reports a sequence gap for a message that the reference model does
+  not count as lost. `torus_transit_reset`: under random initial state an assertion of the design
+  fires at time zero, before the first reset, and from zero initial state no message of node 0
+  is issued. The rendezvous tests on 3 x 3 x 1 and 2 x 2 x 2 (random mixes, DATA arriving out of
+  order, an eager completion held behind an earlier rendezvous, and adaptive packets dropping to
+  escape) pass.
+- In the torus testbench's hierarchical build, random initial values can raise a gated clock
+  before the first reset reaches the flops, so the testbench switches the design's assertions on
+  only after eight cycles of reset.
 - `router_second_bid` fails: a second packet of a VC no longer leaves while its head waits on
   an output held by another input, since outputs are reserved ahead of a packet's tail.
   Throughput still meets the target on all eight seeds.
