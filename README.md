@@ -139,9 +139,9 @@ timing processes take gcc too long to optimize.
   delivered for 20,000 cycles. `torus_old_gen`: a 64 KB rendezvous after a connection reset at
   both ends stops with its packets from 25 on never delivered. `torus_resets`: after a node
   reset, a receive completion reports a sequence gap for a message that the reference model does
-  not count as lost. `torus_transit_reset`: under random initial state an assertion of the design
-  fires at time zero, before the first reset, and from zero initial state no message of node 0
-  is issued. The rendezvous tests on 3 x 3 x 1 and 2 x 2 x 2 (random mixes, DATA arriving out of
+  not count as lost. `torus_transit_reset`: the messages of node 0 are accepted but never issued,
+  and the run does not end before the runner's time limit, because the testbench's watchdogs do
+  not fire for messages that were never issued. The rendezvous tests on 3 x 3 x 1 and 2 x 2 x 2 (random mixes, DATA arriving out of
   order, an eager completion held behind an earlier rendezvous, and adaptive packets dropping to
   escape) pass.
 - In the torus testbench's hierarchical build, random initial values can raise a gated clock
