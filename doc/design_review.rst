@@ -56,7 +56,7 @@ case, or says that it is not yet written.
      - serious
      - The ordered pair's host port is the parity of the sum of both nodes' coordinates.
      - the reference model checks every packet's host port; ``torus_432_load_short`` measures
-       32.2 % of bisection capacity in ordered-only mode, which misses the target and is listed.
+       32.8 % of bisection capacity in ordered-only mode, which misses the target and is listed.
    * - Dimension-order ties always going + overload the + links of rings of even size.
      - serious
      - Ties are broken by the parity of the current coordinate, which is the source's at the

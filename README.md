@@ -106,8 +106,8 @@ timing processes take gcc too long to optimize.
 | sideword errors of 1 to 3 bits that change kind or sequence | none | none (exhaustive) | `crc_distance` |
 | command to first flit after every link and host port was in low power | none set | 73 cycles | `top_idle_resume` |
 | rumur models of link retry, credits and low power | no error | no error in five runs (1.2 M to 7.1 M states) | `make model` |
-| 4 x 4 x 2 torus, accepted load at full offered load | 55 % of bisection capacity | 32.2 % in ordered-only mode, 17,000-cycle window | `torus_432_load_short` |
-| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 | at most 5 % | not measured (the short run's windows are too short to settle) | `torus_432_errors_short` |
+| 4 x 4 x 2 torus, accepted load at full offered load | 55 % of bisection capacity | 32.8 % in ordered-only mode, 17,000-cycle window | `torus_432_load_short` |
+| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 | at most 5 % | -4.4 % (a gain) in ordered-only mode over 6,000 and 8,000-cycle windows, too short to settle | `torus_432_errors_short` |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -1,428 ps (669,804 cells, 147,778 um2) | `make synth` |
 | idle power over power under load | at most 10 % | 71.9 % (two-node activity, see Known issues) | `make power` |
 | torus simulation speed, 3 x 3 x 1 | none set | about 1,200 cycles per second | `torus_331_random` |
@@ -130,7 +130,7 @@ timing processes take gcc too long to optimize.
   gave 24 mW of the first estimate. The macro clocks are now gated by their access, and the
   per-port clock gating of `ck_pwr` is in the design, but neither is in a power figure yet. The
   torus testbench's power run (`dv/torus/tb_power.f`) has not been used for `make power`.
-- The 4 x 4 x 2 torus accepts 32.2 % of bisection capacity in ordered-only mode against the
+- The 4 x 4 x 2 torus accepts 32.8 % of bisection capacity in ordered-only mode against the
   target of 55 %. The 200,000-cycle runs of `make torus`, the adaptive-mode runs and the loss
   under link errors have not been completed. A 4 x 4 x 2 run simulates about 55 cycles per
   second on a loaded machine, so a 200,000-cycle run takes about an hour.
