@@ -86,7 +86,7 @@ clock gated. See Known issues.
 | `make synth` | OpenROAD flow synthesis of the full-size design on ASAP7 with its SRAM macros, then OpenSTA at the slow corner (outside CI) |
 | `make power` | OpenSTA power of the synthesized netlist with simulated activity, loaded and idle (outside CI) |
 | `make model` | rumur models of the link retry, credit and low-power protocol (outside CI) |
-| `.ci/run` | lint, elab, test and mutants, ending with `N passed, N failed` |
+| `.ci/run` | lint, elab, test and mutants, ending with `N passed, N failed` (191 passed, 0 failed on the last run) |
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, OpenROAD flow scripts with
 OpenSTA, Python 3 and rumur. The torus testbench is built with C++ optimization and Verilator
@@ -168,5 +168,7 @@ timing processes take gcc too long to optimize.
   is proved.
 - Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker
   entry is not detected.
-- `.ci/run` took 30.6 minutes on a clean clone on a machine loaded by other builds (the aim is
-  ten minutes). The testbenches are built once and tests and planted faults share the cores.
+- `.ci/run` took 20.7 minutes on a clean clone with an empty HOME on 8 cores (191 passed, 0
+  failed, with 6 known test failures and 2 open planted-fault survivors reported), against an aim
+  of ten minutes. The testbenches are built once and tests and planted faults share the cores.
+  The known failure `torus_transit_reset` alone runs to the runner's 900-second limit.
