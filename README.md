@@ -140,9 +140,10 @@ timing processes take gcc too long to optimize.
   both ends stops with its packets from 25 on never delivered. `torus_resets`: after a node
   reset, a receive completion reports a sequence gap for a message that the reference model does
   not count as lost. `torus_transit_reset`: the messages of node 0 are accepted but never issued,
-  and the testbench's watchdogs do not end the run, which stops at the runner's time limit. The rendezvous tests on 3 x 3 x 1 and 2 x 2 x 2 (random mixes, DATA arriving out of
-  order, an eager completion held behind an earlier rendezvous, and adaptive packets dropping to
-  escape) pass.
+  and the testbench's watchdogs do not end the run, which stops at the runner's time limit.
+  The rendezvous tests on 3 x 3 x 1 and 2 x 2 x 2 (random mixes, DATA arriving out of order, an
+  eager completion held behind an earlier rendezvous, and adaptive packets dropping to escape)
+  pass.
 - In the torus testbench's hierarchical build, random initial values can raise a gated clock
   before the first reset reaches the flops, so the testbench switches the design's assertions on
   only after eight cycles of reset.
