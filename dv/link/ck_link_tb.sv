@@ -1436,6 +1436,306 @@ module ck_link_tb;
     power_summary();
   endtask
 
+  // LOW-POWER CORNER CASES
+  localparam int unsigned CASE_LATENCY = 20;  // the PHY round trip of 40 cycles
+  localparam int unsigned LATE_DEMAND_LIMIT = 80;  // demand to first flit, one wake at most
+  localparam int unsigned RESPONDER_DEMAND_LIMIT = 630;  // two PHY entries, wake and training
+
+  function automatic logic control_on_wire(input int unsigned side, input ck_ctl_e ctl);
+    ck_ctl_word_t control;
+    if (!phy_tx[side].valid) return 1'b0;
+    if (ck_sideword(phy_tx[side].word.data, '0, WK_CTRL) != phy_tx[side].word.side) return 1'b0;
+    control = phy_tx[side].word.data;
+    return control.ctl == ctl;
+  endfunction
+
+  task automatic hold_power(input int unsigned side, input logic request);
+    override_value[side] = '{request: request, wake: 1'b0, ram_sleep: 1'b0};
+    override_ctl[side]   = 1'b1;
+  endtask
+
+  // Wakes both sides with PWR_IDLE zero, runs a little traffic and leaves both sides on hold.
+  task automatic wake_and_hold();
+    pwr_idle = 0;
+    override_ctl[0] = 1'b0;
+    override_ctl[1] = 1'b0;
+    send(2, 2);
+    drain();
+    hold_power(0, 1'b0);
+    hold_power(1, 1'b0);
+    pwr_idle = 16;
+    repeat (50) @(negedge clk);
+  endtask
+
+  // Side 1 sends a CARRIER that is hit on the wire, and side 0 asks for low power just after,
+  // so the bad word reaches side 0 after its LP_REQ has left. The NAK that side 0 sends for it
+  // reaches side 1 after its LP_ACK. Both sides must enter low power without a retrain. The hit
+  // word is a keepalive in even rounds and a credit carrier in odd rounds.
+  task automatic test_lp_nak_cross();
+    int unsigned delays[3] = '{0, 6, 12};
+    phy.set_latency(CASE_LATENCY);
+    bring_up();
+    send(5, 5);
+    drain();
+    hold_power(0, 1'b0);
+    hold_power(1, 1'b0);
+    pwr_idle = 16;
+    for (int round = 0; round < 6; round++) begin
+      int unsigned     delay;
+      int unsigned     retrains_before[NUM_SIDES];
+      int unsigned     errors_before;
+      longint unsigned hit_at;
+      longint unsigned request_at;
+      longint unsigned nak_at;
+      longint unsigned ack_at;
+      delay = delays[round / 2];
+      for (int side = 0; side < NUM_SIDES; side++) retrains_before[side] = events(side, "retrain");
+      errors_before = events(0, "crc_error");
+
+      // Credit carrier: side 1 frees a packet of side 0 long after its ACK has gone
+      if (round % 2 == 1) begin
+        sink_b.min_delay = 120;
+        sink_b.max_delay = 120;
+        send(1, 0);
+        for (int unsigned n = 0; n < 2000 && sink_b.total_held() == 0; n++) @(negedge clk);
+        for (int unsigned n = 0; n < 2000 && sink_b.total_held() != 0; n++) @(negedge clk);
+        sink_b.min_delay = 4;
+        sink_b.max_delay = 40;
+      end
+
+      // Hit the next CARRIER of side 1, then ask on side 0
+      hit_at = 0;
+      for (int unsigned n = 0; n < 2000 && hit_at == 0; n++) begin
+        @(negedge clk);
+        if (control_on_wire(1, CTL_CARRIER)) begin
+          phy.corrupt_word(1, 0, 210);
+          hit_at = cycle;
+        end
+      end
+      if (hit_at == 0) begin
+        fail("side 1 sent no CARRIER to hit");
+        return;
+      end
+      repeat (delay) @(negedge clk);
+      hold_power(0, 1'b1);
+
+      // Wire order: LP_REQ, then the NAK of side 0 and the LP_ACK of side 1
+      request_at = 0;
+      nak_at = 0;
+      ack_at = 0;
+      for (int unsigned n = 0; n < 600 && !both_low(); n++) begin
+        @(negedge clk);
+        if (request_at == 0 && control_on_wire(0, CTL_LP_REQ)) begin
+          request_at = cycle;
+          hold_power(0, 1'b0);
+        end
+        if (nak_at == 0 && control_on_wire(0, CTL_NAK)) nak_at = cycle;
+        if (ack_at == 0 && control_on_wire(1, CTL_LP_ACK)) ack_at = cycle;
+      end
+      $display("[%0d] round %0d: carrier hit %0d, LP_REQ %0d, NAK %0d, LP_ACK %0d, states %s %s",
+               cycle, round, hit_at, request_at, nak_at, ack_at, pwr[0].state.name(),
+               pwr[1].state.name());
+      if (request_at == 0 || nak_at == 0 || ack_at == 0) begin
+        fail($sformatf("round %0d: the handshake did not run as set up", round));
+      end else begin
+        if (hit_at + CASE_LATENCY <= request_at)
+          fail($sformatf("round %0d: the hit word reached side 0 before its LP_REQ left", round));
+        if (ack_at >= nak_at + CASE_LATENCY)
+          fail($sformatf("round %0d: the NAK reached side 1 before its LP_ACK left", round));
+      end
+      if (events(0, "crc_error") == errors_before)
+        fail($sformatf("round %0d: side 0 counted no CRC error", round));
+
+      wait_both_low("a NAK crossing LP_ACK", 2000);
+      repeat (300) @(negedge clk);
+      if (!both_low())
+        fail($sformatf("round %0d: states %s %s 300 cycles after entry", round,
+                       pwr[0].state.name(), pwr[1].state.name()));
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (events(side, "retrain") != retrains_before[side])
+          fail($sformatf("round %0d: side %0d retrained %0d times", round, side,
+                         events(side, "retrain") - retrains_before[side]));
+        if (wake_errors[side] != 0) fail($sformatf("side %0d counted a wake error", side));
+      end
+      if (errors != 0) return;
+      wake_and_hold();
+    end
+    override_ctl[0] = 1'b0;
+    override_ctl[1] = 1'b0;
+    power_summary();
+  endtask
+
+  // Side 0 asks for low power and a packet is offered just before or shortly after its LP_REQ
+  // has left (offset -1 is one cycle after the request rose). The requester withdraws: it sends
+  // LP_CANCEL with the number of its LP_REQ, or no LP_REQ at all, then the flit. Neither side
+  // reaches LOW, no refusal or replay is counted, and both sides end the handshake in ON.
+  task automatic test_lp_late_demand();
+    int offsets[4] = '{-1, 1, 12, 30};
+    phy.set_latency(CASE_LATENCY);
+    bring_up();
+    send(5, 5);
+    drain();
+    hold_power(0, 1'b0);
+    hold_power(1, 1'b0);
+    pwr_idle = 16;
+    repeat (300) @(negedge clk);
+    foreach (offsets[k]) begin
+      longint unsigned request_at;
+      longint unsigned demand_at;
+      longint unsigned cancel_at;
+      longint unsigned flit_at;
+      logic [7:0]      request_number;
+      logic [7:0]      cancel_number;
+      int unsigned     retrains_before[NUM_SIDES];
+      int unsigned     replays_before;
+      int unsigned     refusals_before;
+      int unsigned     low_seen[NUM_SIDES];
+      int unsigned     lp_req_seen[NUM_SIDES];
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        retrains_before[side] = events(side, "retrain");
+        low_seen[side] = 0;
+        lp_req_seen[side] = 0;
+      end
+      replays_before  = events(0, "replay");
+      refusals_before = refusals[0];
+
+      hold_power(0, 1'b1);
+      request_at = 0;
+      if (offsets[k] < 0) begin
+        @(negedge clk);
+      end else begin
+        for (int unsigned n = 0; n < 1000 && request_at == 0; n++) begin
+          @(negedge clk);
+          if (control_on_wire(0, CTL_LP_REQ)) begin
+            ck_ctl_word_t control;
+            control = phy_tx[0].word.data;
+            request_at = cycle;
+            request_number = control.arg;
+          end
+        end
+        if (request_at == 0) begin
+          fail("side 0 sent no LP_REQ");
+          return;
+        end
+        hold_power(0, 1'b0);
+        repeat (offsets[k]) @(negedge clk);
+      end
+
+      // Demand through the power manager model, with an idle count that cannot expire
+      pwr_idle = 60000;
+      override_ctl[0] = 1'b0;
+      send(1, 0);
+      demand_at = cycle;
+      cancel_at = 0;
+      flit_at = 0;
+      for (int unsigned n = 0; n < 1500; n++) begin
+        ck_ctl_word_t control;
+        @(negedge clk);
+        control = phy_tx[0].word.data;
+        if (request_at == 0 && control_on_wire(0, CTL_LP_REQ)) begin
+          request_at = cycle;
+          request_number = control.arg;
+        end
+        if (cancel_at == 0 && flit_at == 0 && control_on_wire(0, CTL_LP_CANCEL)) begin
+          cancel_at = cycle;
+          cancel_number = control.arg;
+        end
+        if (flit_at == 0 && wire_kind(0) == W_HEADER) flit_at = cycle;
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          if (pwr[side].state == PWR_LOW) low_seen[side]++;
+          if (phy_tx[side].lp_req) lp_req_seen[side]++;
+        end
+      end
+      $display("[%0d] demand at offset %0d: LP_REQ %0s, LP_CANCEL %0d and first flit %0d cycles after demand",
+               cycle, offsets[k], request_at != 0 ? "sent" : "not sent",
+               cancel_at == 0 ? -1 : int'(cancel_at - demand_at),
+               flit_at == 0 ? -1 : int'(flit_at - demand_at));
+      if (flit_at == 0)
+        fail($sformatf("offset %0d: no flit left within 1,500 cycles of demand", offsets[k]));
+      else if (flit_at - demand_at > LATE_DEMAND_LIMIT)
+        fail($sformatf("offset %0d: first flit %0d cycles after demand, limit %0d", offsets[k],
+                       flit_at - demand_at, LATE_DEMAND_LIMIT));
+      if (request_at != 0 && cancel_at == 0)
+        fail($sformatf("offset %0d: no LP_CANCEL from side 0 ahead of its first flit", offsets[k]));
+      if (request_at == 0 && cancel_at != 0)
+        fail($sformatf("offset %0d: LP_CANCEL without an LP_REQ", offsets[k]));
+      if (request_at != 0 && cancel_at != 0 && cancel_number != request_number)
+        fail($sformatf("offset %0d: LP_CANCEL names request %0d, the LP_REQ carried %0d",
+                       offsets[k], cancel_number, request_number));
+      if (events(0, "replay") != replays_before)
+        fail($sformatf("offset %0d: side 0 counted the withdrawal as a replay", offsets[k]));
+      if (refusals[0] != refusals_before)
+        fail($sformatf("offset %0d: side 0 pulsed refused for a withdrawal", offsets[k]));
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (low_seen[side] != 0)
+          fail($sformatf("offset %0d: side %0d in state LOW for %0d cycles", offsets[k], side,
+                         low_seen[side]));
+        if (lp_req_seen[side] != 0)
+          fail($sformatf("offset %0d: side %0d raised lp_req", offsets[k], side));
+        if (events(side, "retrain") != retrains_before[side])
+          fail($sformatf("offset %0d: side %0d retrained", offsets[k], side));
+        if (pwr[side].state != PWR_ON)
+          fail($sformatf("offset %0d: side %0d in state %s after the withdrawal", offsets[k],
+                         side, pwr[side].state.name()));
+      end
+      drain();
+      hold_power(0, 1'b0);
+      pwr_idle = 16;
+      repeat (300) @(negedge clk);
+    end
+
+    // Demand at the responder once its LP_ACK has left no longer stops the entry: both sides
+    // enter, wake at once, and the flit leaves within the worst case.
+    begin
+      longint unsigned demand_at;
+      longint unsigned flit_at;
+      int unsigned     low_seen[NUM_SIDES];
+      low_seen = '{0, 0};
+      demand_at = 0;
+      hold_power(0, 1'b1);
+      for (int unsigned n = 0; n < 1000 && demand_at == 0; n++) begin
+        @(negedge clk);
+        if (control_on_wire(1, CTL_LP_ACK)) begin
+          hold_power(0, 1'b0);
+          pwr_idle = 60000;
+          override_ctl[1] = 1'b0;
+          send(0, 1);
+          demand_at = cycle;
+        end
+      end
+      if (demand_at == 0) begin
+        fail("side 1 sent no LP_ACK");
+        return;
+      end
+      flit_at = 0;
+      for (int unsigned n = 0; n < 1500 && flit_at == 0; n++) begin
+        @(negedge clk);
+        if (wire_kind(1) == W_HEADER) flit_at = cycle;
+        for (int side = 0; side < NUM_SIDES; side++) if (pwr[side].state == PWR_LOW) low_seen[side]++;
+      end
+      $display("[%0d] demand at the responder after LP_ACK: first flit %0d cycles after demand",
+               cycle, flit_at == 0 ? -1 : int'(flit_at - demand_at));
+      if (low_seen[0] == 0 || low_seen[1] == 0)
+        fail("demand after LP_ACK stopped the entry of a side");
+      if (flit_at == 0 || flit_at - demand_at > RESPONDER_DEMAND_LIMIT)
+        fail($sformatf("responder demand: first flit not within %0d cycles",
+                       RESPONDER_DEMAND_LIMIT));
+      drain();
+    end
+
+    // Entry still works afterwards
+    override_ctl[0] = 1'b0;
+    override_ctl[1] = 1'b0;
+    pwr_idle = 16;
+    wait_both_low("the withdrawn entries", 3000);
+    send(4, 4);
+    drain();
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (wake_errors[side] != 0) fail($sformatf("side %0d counted a wake error", side));
+    end
+    power_summary();
+  endtask
+
   // MAIN
   initial begin
     string test;
@@ -1485,6 +1785,8 @@ module ck_link_tb;
       "lp_random_2": test_lp_random();
       "lp_both": test_lp_both();
       "lp_count_expire": test_lp_count_expire();
+      "lp_nak_cross": test_lp_nak_cross();
+      "lp_late_demand": test_lp_late_demand();
       "single_nak": test_single_nak();
       "idle_quiet": test_idle_quiet();
       "quiet_no_nak": test_quiet_no_nak();

@@ -14,7 +14,10 @@ module ck_link_unit_tb;
   ck_phy_tx_t [NUM_SIDES-1:0] phy_tx;
   ck_phy_rx_t [NUM_SIDES-1:0] phy_rx;
   ck_phy_rx_t [NUM_SIDES-1:0] phy_rx_model;
+  ck_phy_tx_t [NUM_SIDES-1:0] phy_tx_model;
   logic [NUM_SIDES-1:0] lp_ack_stuck;  // PHY never reports low power
+  int unsigned entry_delay;  // extra cycles a PHY takes to reach low power
+  int unsigned asking_for[NUM_SIDES];
   logic [NUM_SIDES-1:0] tx_valid;
   ck_flit_t [NUM_SIDES-1:0] tx_flit;
   logic [NUM_SIDES-1:0] tx_ready;
@@ -67,16 +70,26 @@ module ck_link_unit_tb;
   ) u_phy (
       .clk  (clk),
       .rst_n(phy_rst_n),
-      .a_tx (phy_tx[0]),
+      .a_tx (phy_tx_model[0]),
       .a_rx (phy_rx_model[0]),
-      .b_tx (phy_tx[1]),
+      .b_tx (phy_tx_model[1]),
       .b_rx (phy_rx_model[1])
   );
+
+  // The PHY model reaches low power four cycles after lp_req rises. A slower PHY is modelled by
+  // showing it lp_req entry_delay cycles late.
+  always @(posedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      asking_for[side] <= phy_tx[side].lp_req ? asking_for[side] + 1 : 0;
+    end
+  end
 
   always_comb begin
     phy_rx = phy_rx_model;
     for (int side = 0; side < NUM_SIDES; side++) begin
       if (lp_ack_stuck[side]) phy_rx[side].lp_ack = 1'b0;
+      phy_tx_model[side] = phy_tx[side];
+      if (asking_for[side] < entry_delay) phy_tx_model[side].lp_req = 1'b0;
     end
   end
 
@@ -366,7 +379,7 @@ module ck_link_unit_tb;
   int unsigned lp_wakes   [NUM_SIDES];
   int unsigned wake_errors[NUM_SIDES];
   int unsigned refusals   [NUM_SIDES];
-  int unsigned lp_words   [NUM_SIDES]                         [3];  // LP_REQ, LP_ACK, LP_NAK
+  int unsigned lp_words   [NUM_SIDES]                         [4];  // LP_REQ, ACK, NAK, CANCEL
   int unsigned seq_words  [NUM_SIDES];
   int unsigned corrupt_at [NUM_SIDES];  // zero when not armed
   int unsigned replays    [NUM_SIDES];
@@ -390,6 +403,7 @@ module ck_link_unit_tb;
         if (word.ctl == CTL_LP_REQ) lp_words[side][0]++;
         if (word.ctl == CTL_LP_ACK) lp_words[side][1]++;
         if (word.ctl == CTL_LP_NAK) lp_words[side][2]++;
+        if (word.ctl == CTL_LP_CANCEL) lp_words[side][3]++;
       end
       if (rst_n[side] && status[side].state == LINK_LOW && pwr[side].state == PWR_ON) begin
         $error("side %0d link shows low power in port state ON", side);
@@ -414,6 +428,55 @@ module ck_link_unit_tb;
 
   task automatic arm_corruption(input int unsigned side, input int unsigned nth);
     corrupt_at[side] = seq_words[side] + nth;
+  endtask
+
+  // lp_req may rise only while phy_tx is idle, also for the wake probe of a training link.
+  logic        [NUM_SIDES-1:0] lp_req_q;
+  int unsigned                 probes   [NUM_SIDES];
+
+  always @(posedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (rst_n[side] && phy_tx[side].lp_req && !lp_req_q[side]) begin
+        if (phy_tx[side].valid) begin
+          $error("side %0d raised lp_req with phy_tx valid", side);
+          errors++;
+        end
+        if (status[side].state == LINK_TRAIN) probes[side]++;
+      end
+      lp_req_q[side] <= rst_n[side] && phy_tx[side].lp_req;
+    end
+  end
+
+  // Waits for the next link-control word of one kind that a side presents to its PHY.
+  task automatic wait_word(input int unsigned side, input ck_ctl_e ctl, input int unsigned limit,
+                           input string what);
+    int unsigned  waited;
+    ck_ctl_word_t word;
+    waited = 0;
+    forever begin
+      @(negedge clk);
+      word = ck_ctl_word_t'(phy_tx[side].word.data);
+      if (phy_tx[side].valid && !evt[side].flit_tx && word.ctl == ctl) break;
+      if (++waited == limit) begin
+        $error("%s: side %0d sent no %s in %0d cycles", what, side, ctl.name(), limit);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // Cycles from now until a side's next sequenced word.
+  task automatic time_first_flit(input int unsigned side, input int unsigned limit,
+                                 output int unsigned cycles);
+    cycles = 0;
+    while (!(phy_tx[side].valid && evt[side].flit_tx) && cycles < limit) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (cycles == limit) begin
+      $error("side %0d sent no flit within %0d cycles", side, limit);
+      errors++;
+    end
   endtask
 
   task automatic wait_state(input ck_pwr_state_e want, input int unsigned limit, input string what);
@@ -451,8 +514,8 @@ module ck_link_unit_tb;
     for (int side = 0; side < NUM_SIDES; side++) begin
       $display("side %0d power: %0d entries, %0d wakes, %0d wake errors, %0d refusals", side,
                lp_entries[side], lp_wakes[side], wake_errors[side], refusals[side]);
-      $display("side %0d power words: LP_REQ %0d, LP_ACK %0d, LP_NAK %0d", side, lp_words[side][0],
-               lp_words[side][1], lp_words[side][2]);
+      $display("side %0d power words: LP_REQ %0d, LP_ACK %0d, LP_NAK %0d, LP_CANCEL %0d", side,
+               lp_words[side][0], lp_words[side][1], lp_words[side][2], lp_words[side][3]);
       if (wake_errors[side] != 0) begin
         $error("side %0d wake errors", side);
         errors++;
@@ -535,6 +598,7 @@ module ck_link_unit_tb;
     pwr_cfg = '0;
     manual_ctl = '0;
     lp_ack_stuck = '0;
+    entry_delay = 0;
     for (int side = 0; side < NUM_SIDES; side++) begin
       manual[side] = 1'b0;
       lp_entries[side] = 0;
@@ -545,7 +609,8 @@ module ck_link_unit_tb;
       corrupt_at[side] = 0;
       replays[side] = 0;
       crc_errors[side] = 0;
-      for (int k = 0; k < 3; k++) lp_words[side][k] = 0;
+      probes[side] = 0;
+      for (int k = 0; k < 4; k++) lp_words[side][k] = 0;
     end
     window = 0;
     for (int side = 0; side < NUM_SIDES; side++) begin
@@ -753,6 +818,162 @@ module ck_link_unit_tb;
           $error("no replay of the word corrupted before the entry");
           errors++;
         end
+        check_all_delivered();
+        report_power();
+      end
+      // Side 0 withdraws its LP_REQ when demand arrives just after the word left. Side 1 must
+      // leave its wait on LP_CANCEL, long before its 512-cycle limit, and no side enters.
+      "lp_withdraw": begin
+        int unsigned flit_cycles;
+        int unsigned hold_cycles;
+        manual  = '{1'b1, 1'b1};
+        to_send = '{10, 10};
+        wait_drained(100_000);
+        while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
+        manual_ctl[0].request = 1'b1;
+        wait_word(0, CTL_LP_REQ, 200, "request");
+        manual_ctl[0].request = 1'b0;
+        manual_ctl[0].wake = 1'b1;
+        to_send[0] = 1;
+        time_first_flit(0, 200, flit_cycles);
+        $display("side 0 first flit %0d cycles after the demand", flit_cycles);
+        wait_word(1, CTL_LP_ACK, 200, "answer");
+        hold_cycles = 0;
+        while (pwr[1].state != PWR_ON && hold_cycles < 200) begin
+          wait_cycles(1);
+          hold_cycles++;
+        end
+        $display("side 1 waited %0d cycles after its LP_ACK", hold_cycles);
+        if (hold_cycles == 200) begin
+          $error("side 1 did not leave its wait on LP_CANCEL");
+          errors++;
+        end
+        wait_cycles(100);
+        manual_ctl[0].wake = 1'b0;
+        if (lp_entries[0] != 0 || lp_entries[1] != 0 || lp_words[0][3] != 1
+            || lp_words[1][1] != 1 || refusals[0] != 0) begin
+          $error("expected one LP_ACK, one LP_CANCEL, no refusal and no entry");
+          errors++;
+        end
+        to_send = '{20, 20};
+        wait_drained(100_000);
+        check_all_delivered();
+        report_power();
+      end
+      // Demand reaches side 1 in the cycle its LP_ACK leaves, so it must follow side 0 into low
+      // power and wake at once. The time to its first flit is the worst case of Power, here
+      // with this PHY model's short entry and wake.
+      "lp_late_demand": begin
+        int unsigned flit_cycles;
+        manual  = '{1'b1, 1'b1};
+        to_send = '{10, 10};
+        wait_drained(100_000);
+        while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
+        manual_ctl[0].request = 1'b1;
+        wait_word(1, CTL_LP_ACK, 200, "answer");
+        manual_ctl[0].request = 1'b0;
+        manual_ctl[1].wake = 1'b1;
+        to_send[1] = 1;
+        time_first_flit(1, 1000, flit_cycles);
+        $display("side 1 first flit %0d cycles after the demand", flit_cycles);
+        if (flit_cycles > 630) begin
+          $error("first flit later than the specified worst case of 630 cycles");
+          errors++;
+        end
+        if (lp_entries[0] != 1 || lp_entries[1] != 1) begin
+          $error("expected one entry on each side");
+          errors++;
+        end
+        manual_ctl[1].wake = 1'b0;
+        to_send = '{20, 20};
+        wait_drained(100_000);
+        check_all_delivered();
+        report_power();
+      end
+      // Both sides ask, side 1 a few cycles after side 0, and demand reaches side 0 around the
+      // time it gets side 1's LP_REQ. Side 0 refuses that request and withdraws its own, or
+      // enters on side 1's LP_ACK, and side 1 must then follow it. Either way no side sleeps
+      // alone, which a retrain would show. The PHYs take 60 cycles more to enter, so a refusal can
+      // reach side 1 before it sees side 0's entry.
+      "lp_cross_demand": begin
+        int unsigned retrains_before[NUM_SIDES];
+        int unsigned entries_before [NUM_SIDES];
+        int unsigned both_entered;
+        manual  = '{1'b1, 1'b1};
+        to_send = '{10, 10};
+        wait_drained(100_000);
+        entry_delay  = 60;
+        both_entered = 0;
+        for (int delay = 16; delay <= 32; delay++) begin
+          for (int lag = 0; lag <= 7; lag++) begin
+            for (int side = 0; side < NUM_SIDES; side++) begin
+              retrains_before[side] = evt_count[side][4];
+              entries_before[side]  = lp_entries[side];
+            end
+            while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
+            manual_ctl[0].request = 1'b1;
+            wait_word(0, CTL_LP_REQ, 200, "side 0 request");
+            manual_ctl[0].request = 1'b0;
+            wait_cycles(delay);
+            manual_ctl[1].request = 1'b1;
+            wait_cycles(1);
+            manual_ctl[1].request = 1'b0;
+            for (int n = 0; n < 200; n++) begin
+              ck_ctl_word_t word;
+              @(negedge clk);
+              word = ck_ctl_word_t'(phy_rx[0].word.data);
+              if (phy_rx[0].valid && word.ctl == CTL_LP_REQ) break;
+            end
+            wait_cycles(lag);
+            manual_ctl[0].wake = 1'b1;
+            wait_cycles(1500);
+            if (lp_entries[0] != entries_before[0] || lp_entries[1] != entries_before[1]) begin
+              if (lp_entries[0] == entries_before[0] || lp_entries[1] == entries_before[1]) begin
+                $error("delay %0d lag %0d: only one side entered", delay, lag);
+                errors++;
+              end
+              both_entered++;
+            end
+            for (int side = 0; side < NUM_SIDES; side++) begin
+              if (evt_count[side][4] != retrains_before[side]) begin
+                $error("delay %0d lag %0d: side %0d retrained", delay, lag, side);
+                errors++;
+              end
+            end
+            manual_ctl[0].wake = 1'b0;
+            wait_up(5000, "after the round");
+          end
+        end
+        $display("rounds in which both sides entered: %0d of %0d", both_entered, 17 * 8);
+        to_send = '{20, 20};
+        wait_drained(100_000);
+        check_all_delivered();
+        report_power();
+      end
+      // Lock at side 0 drops just after its LP_REQ left while side 1 refuses, so side 0 sleeps
+      // alone. Side 1 retrains, and its wake probe must stop the TRAIN words before raising
+      // lp_req, then wake side 0.
+      "lp_probe": begin
+        manual = '{1'b1, 1'b1};
+        manual_ctl[1].wake = 1'b1;
+        to_send = '{10, 10};
+        wait_drained(100_000);
+        while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
+        manual_ctl[0].request = 1'b1;
+        wait_word(0, CTL_LP_REQ, 200, "request");
+        manual_ctl[0].request = 1'b0;
+        u_phy.drop_lock(1, 30);
+        while (pwr[0].state != PWR_LOW && cycle < 10_000) wait_cycles(1);
+        while (probes[1] == 0 && cycle < 10_000) wait_cycles(1);
+        $display("[%0d] side 1 probe", cycle);
+        wait_up(5000, "after the wake probe");
+        manual_ctl[1].wake = 1'b0;
+        if (probes[1] == 0 || lp_entries[0] != 1 || lp_entries[1] != 0) begin
+          $error("expected side 0 alone in low power and a wake probe from side 1");
+          errors++;
+        end
+        to_send = '{20, 20};
+        wait_drained(100_000);
         check_all_delivered();
         report_power();
       end

@@ -15,10 +15,12 @@ const
   CHAN:       2;      -- words in flight each way
   MAX_FAULTS: 1;      -- words corrupted or lost
   DATA_MAX:   2;      -- data words each end sends
+  WITHDRAW:   true;   -- demand may arrive while an end waits for its answer
 
 type
   side_t: 0..1;
-  kind_t: enum { W_DATA, W_CARRIER, W_NAK, W_REPLAY, W_LP_REQ, W_LP_ACK, W_LP_NAK, W_BAD };
+  kind_t: enum { W_DATA, W_CARRIER, W_NAK, W_REPLAY, W_LP_REQ, W_LP_ACK, W_LP_NAK, W_LP_CANCEL,
+                 W_BAD };
 
   word_t: record
     kind: kind_t;
@@ -34,7 +36,7 @@ type
   link_t: enum { L_TRAIN, L_UP, L_LOW };
   lp_t:   enum { LP_OFF, LP_ASK, LP_HOLD, LP_ENTER, LP_SLEEP, LP_WAKE, LP_RETRAIN };
   phy_t:  enum { P_ACTIVE, P_LOW, P_WAKING };
-  send_t: enum { S_NONE, S_LP_REQ, S_LP_ACK, S_LP_NAK };
+  send_t: enum { S_NONE, S_LP_REQ, S_LP_ACK, S_LP_NAK, S_LP_CANCEL };
 
   end_t: record
     link:      link_t;
@@ -51,6 +53,7 @@ type
     send:      send_t;    -- LP word to send
     answer:    boolean;   -- the LP_ACK or LP_NAK to send answers the partner's latest LP_REQ
     sent:      boolean;   -- own LP word of this handshake has left
+    answered:  boolean;   -- LP_ASK only: LP_ACK given to a crossing LP_REQ
     wake_seen: boolean;
     probe:     boolean;
   end;
@@ -163,14 +166,18 @@ begin
   if e[1-s].send = S_LP_ACK | e[1-s].send = S_LP_NAK then e[1-s].answer := false; end;
 end;
 
+-- A REPLAY still due at entry answers a NAK of a control word and resends nothing, so it is
+-- dropped.
 procedure commit(s: side_t);
 begin
   e[s].lp := LP_ENTER;
   e[s].link := L_LOW;
   e[s].send := S_NONE;
   undefine e[s].answer;
+  undefine e[s].answered;
   e[s].waiting := false;
   e[s].nak_due := false;
+  e[s].replay := false;
 end;
 
 procedure end_handshake(s: side_t);
@@ -178,7 +185,27 @@ begin
   e[s].lp := LP_OFF;
   e[s].send := S_NONE;
   undefine e[s].answer;
+  undefine e[s].answered;
   e[s].wake_seen := false;
+end;
+
+-- Demand withdraws a request that this end has not joined as a responder. LP_CANCEL behind an
+-- LP_REQ that has left ends the partner's wait. Request numbers never wrap here and words keep
+-- their order, so an LP_CANCEL always names the request its receiver answered last.
+procedure withdraw(s: side_t);
+begin
+  if e[s].sent then
+    end_handshake(s);
+    e[s].send := S_LP_CANCEL;
+  else
+    end_handshake(s);
+  end;
+end;
+
+function withdraws(s: side_t): boolean;
+begin
+  return e[s].lp = LP_ASK & e[s].demand & !e[s].answered & lock(s)
+       & (e[s].send = S_NONE | e[s].send = S_LP_REQ);
 end;
 
 procedure receive(s: side_t; w: word_t);
@@ -195,13 +222,34 @@ begin
       if !e[s].waiting then e[s].ack_due := true; end;
       if e[s].lp = LP_ASK | e[s].lp = LP_HOLD then end_handshake(s); end;
     case W_NAK, W_REPLAY:
+      -- Neither ends the wait of an end that has sent LP_ACK, because the partner may be
+      -- entering on it and the word may only answer an error.
       if w.kind = W_NAK then
         e[s].replay := true;
+      else
+        e[s].waiting := false;
+        e[s].nak_due := false;
       end;
-      if w.kind = W_REPLAY then e[s].waiting := false; e[s].nak_due := false; end;
-      if e[s].lp = LP_ASK | e[s].lp = LP_HOLD then end_handshake(s); end;
+      if e[s].lp = LP_ASK then
+        if !e[s].answered then end_handshake(s); end;
+      end;
+    case W_LP_CANCEL:
+      if e[s].lp = LP_HOLD then
+        end_handshake(s);
+      elsif e[s].lp = LP_ASK then
+        if e[s].answered then e[s].answered := false; end;
+      end;
     case W_LP_NAK:
-      if e[s].lp = LP_ASK & w.cur then end_handshake(s); end;
+      -- An end that has answered the partner's LP_REQ may still be followed, so it goes on
+      -- waiting as a responder.
+      if e[s].lp = LP_ASK & w.cur then
+        if e[s].answered then
+          e[s].lp := LP_HOLD;
+          undefine e[s].answered;
+        else
+          end_handshake(s);
+        end;
+      end;
     case W_LP_REQ:
       e[s].answer := w.cur;
       switch e[s].lp
@@ -210,6 +258,7 @@ begin
           e[s].send := S_LP_ACK;
           e[s].sent := false;
           e[s].lp := LP_HOLD;
+          undefine e[s].answered;
         else
           e[s].send := S_LP_NAK;
         end;
@@ -217,9 +266,21 @@ begin
         e[s].send := S_LP_ACK;
       case LP_ASK:
         -- Both asked. Each answers the other and enters on the answer to its own LP_REQ, so an
-        -- end that has meanwhile given up its own request still decides for itself.
-        e[s].send := S_LP_ACK;
-        if !e[s].sent then e[s].lp := LP_HOLD; end;
+        -- end that has meanwhile given up its own request still decides for itself. With
+        -- demand, an end that has not joined refuses, and gives up an LP_REQ not yet sent.
+        if e[s].demand & !e[s].answered then
+          if !e[s].sent then end_handshake(s); end;
+          e[s].send := S_LP_NAK;
+          e[s].answer := w.cur;
+        else
+          e[s].send := S_LP_ACK;
+          if !e[s].sent then
+            e[s].lp := LP_HOLD;
+            undefine e[s].answered;
+          else
+            e[s].answered := true;
+          end;
+        end;
       else
       end;
     case W_LP_ACK:
@@ -307,11 +368,21 @@ ruleset s: side_t do
   -- A sleeping end gets new demand only while its partner sleeps too, so an end left asleep
   -- alone must be woken by the protocol.
 
+  -- Demand may also arrive while the end waits for the answer to its LP_REQ, which it withdraws
+  -- or, once answered, enters with.
   rule "demand changes"
-    e[s].lp = LP_OFF | (e[s].lp = LP_SLEEP & e[1-s].lp = LP_SLEEP & !e[s].demand)
+    e[s].lp = LP_OFF | (WITHDRAW & e[s].lp = LP_ASK & !e[s].demand)
+    | (e[s].lp = LP_SLEEP & e[1-s].lp = LP_SLEEP & !e[s].demand)
   ==>
   begin
     e[s].demand := !e[s].demand;
+  end;
+
+  rule "withdraw request"
+    e[s].link = L_UP & withdraws(s)
+  ==>
+  begin
+    withdraw(s);
   end;
 
   -- ENTRY
@@ -323,6 +394,7 @@ ruleset s: side_t do
     e[s].lp := LP_ASK;
     e[s].send := S_LP_REQ;
     e[s].sent := false;
+    e[s].answered := false;
   end;
 
   rule "send LP word"
@@ -335,6 +407,7 @@ ruleset s: side_t do
       push(s, W_LP_REQ, true);
     case S_LP_ACK: push(s, W_LP_ACK, e[s].answer);
     case S_LP_NAK: push(s, W_LP_NAK, e[s].answer);
+    case S_LP_CANCEL: push(s, W_LP_CANCEL, false);
     end;
     e[s].send := S_NONE;
     e[s].sent := true;
@@ -347,14 +420,16 @@ ruleset s: side_t do
   begin
     if e[s].sent then
       commit(s);
+      if wake_det(s) then e[s].wake_seen := true; end;
     else
       end_handshake(s);
       e[s].link := L_TRAIN;
     end;
   end;
 
+  -- Lock low ends a wait before its timer does.
   rule "answer wait ends"
-    e[s].lp = LP_ASK & e[s].sent & e[s].send = S_NONE
+    e[s].lp = LP_ASK & e[s].sent & e[s].send = S_NONE & lock(s)
     & !in_flight(s, W_LP_REQ) & !in_flight(s, W_LP_ACK)
     & !in_flight(1-s, W_LP_ACK) & !in_flight(1-s, W_LP_REQ)
     & !in_flight(1-s, W_LP_NAK) & e[1-s].send = S_NONE
@@ -365,16 +440,17 @@ ruleset s: side_t do
   end;
 
   rule "hold wait ends"
-    e[s].lp = LP_HOLD & !in_flight(s, W_LP_ACK) & e[s].send = S_NONE
+    e[s].lp = LP_HOLD & !in_flight(s, W_LP_ACK) & e[s].send = S_NONE & lock(s)
     & e[1-s].lp != LP_ENTER & e[1-s].lp != LP_SLEEP
   ==>
   begin
     end_handshake(s);
   end;
 
+  -- wake_det comes with lock low, so an end still waiting in the handshake notes it as it
+  -- follows the partner.
   rule "observe wake"
-    (e[s].lp = LP_ASK | e[s].lp = LP_HOLD | e[s].lp = LP_ENTER | e[s].lp = LP_SLEEP)
-    & wake_det(s) & !e[s].wake_seen
+    (e[s].lp = LP_ENTER | e[s].lp = LP_SLEEP) & wake_det(s) & !e[s].wake_seen
   ==>
   begin
     e[s].wake_seen := true;
@@ -530,6 +606,13 @@ end;
 invariant "low power owes nothing"
   forall s: side_t do
     (e[s].lp = LP_ENTER | e[s].lp = LP_SLEEP) -> (!e[s].unacked & !e[s].ack_due)
+  end;
+
+-- An end up and outside a handshake never sees lock fall, so a single bad or lost word never
+-- costs a retrain and the wake probe. The model has no lock glitch.
+invariant "no lock loss outside a handshake"
+  forall s: side_t do
+    (e[s].link = L_UP & e[s].lp = LP_OFF) -> lock(s)
   end;
 
 -- Without faults an end sleeps only when its partner has agreed, so the wake probe is never

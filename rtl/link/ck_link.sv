@@ -174,6 +174,7 @@ module ck_link
       .lp_sent        (lp_sent),
       .hold           (lp_hold),
       .quiet          (lp_quiet),
+      .enter_low      (lp_enter),
       .lp_req         (lp_req),
       .ram_sleep      (ram_sleep),
       .idle           (tx_idle),

@@ -45,6 +45,7 @@ module ck_link_lp
   logic                          refused;
   logic                          wake_error;
   logic                          word_sent;  // own LP_REQ or LP_ACK of this handshake has left
+  logic                          answered;  // LP_ACK given in this handshake
 
   assign link_up = link_state == LINK_UP;
 
@@ -56,6 +57,9 @@ module ck_link_lp
   logic    got_request;
   logic    got_ack;
   logic    got_nak;
+  logic    got_cancel;
+  logic    got_link_nak;
+  logic    got_replay;
   logic    got_end;
   ck_seq_t got_arg;
   ck_seq_t request_number;
@@ -63,16 +67,21 @@ module ck_link_lp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      got_request <= 1'b0;
-      got_ack     <= 1'b0;
-      got_nak     <= 1'b0;
-      got_end     <= 1'b0;
+      got_request  <= 1'b0;
+      got_ack      <= 1'b0;
+      got_nak      <= 1'b0;
+      got_cancel   <= 1'b0;
+      got_link_nak <= 1'b0;
+      got_replay   <= 1'b0;
+      got_end      <= 1'b0;
     end else begin
-      got_request <= ctl_valid && ctl == CTL_LP_REQ;
-      got_ack <= ctl_valid && ctl == CTL_LP_ACK;
-      got_nak <= ctl_valid && ctl == CTL_LP_NAK;
-      got_end     <= seq_valid || (ctl_valid && (ctl == CTL_NAK || ctl == CTL_REPLAY
-                  || ctl == CTL_TRAIN));
+      got_request  <= ctl_valid && ctl == CTL_LP_REQ;
+      got_ack      <= ctl_valid && ctl == CTL_LP_ACK;
+      got_nak      <= ctl_valid && ctl == CTL_LP_NAK;
+      got_cancel   <= ctl_valid && ctl == CTL_LP_CANCEL;
+      got_link_nak <= ctl_valid && ctl == CTL_NAK;
+      got_replay   <= ctl_valid && ctl == CTL_REPLAY;
+      got_end      <= seq_valid || (ctl_valid && ctl == CTL_TRAIN);
     end
   end
 
@@ -80,8 +89,24 @@ module ck_link_lp
     got_arg <= arg;
   end
 
+  // A side that has sent LP_ACK may be followed into low power at any time, so only a word the
+  // partner sends outside a handshake (got_end), or the partner withdrawing the request that was
+  // answered, ends its wait. A NAK or REPLAY may only answer a bit error.
+  logic withdrawn;
+  logic requester_out;
+
+  assign withdrawn     = got_cancel && got_arg == answer_number;
+  assign requester_out = got_end || got_replay || got_link_nak;
+
   // The number advances when an LP_REQ leaves, so a request given up before it left uses none.
-  assign send_arg = send_ctl == CTL_LP_REQ ? request_number + 1'b1 : answer_number;
+  // LP_CANCEL names the request it withdraws.
+  always_comb begin
+    unique case (send_ctl)
+      CTL_LP_REQ:    send_arg = request_number + 1'b1;
+      CTL_LP_CANCEL: send_arg = request_number;
+      default:       send_arg = answer_number;
+    endcase
+  end
 
   // HANDSHAKE
   logic start_request;
@@ -109,6 +134,7 @@ module ck_link_lp
       refused         <= 1'b0;
       wake_error      <= 1'b0;
       word_sent       <= 1'b0;
+      answered        <= 1'b0;
     end else begin
       refused    <= 1'b0;
       wake_error <= 1'b0;
@@ -141,6 +167,7 @@ module ck_link_lp
                 state     <= LP_HOLD;
                 timer     <= '0;
                 word_sent <= 1'b0;
+                answered  <= 1'b1;
               end else begin
                 send_ctl <= CTL_LP_NAK;
               end
@@ -148,6 +175,7 @@ module ck_link_lp
               send_valid <= 1'b1;
               send_ctl   <= CTL_LP_REQ;
               word_sent  <= 1'b0;
+              answered   <= 1'b0;
               state      <= LP_ASK;
             end
           end
@@ -165,13 +193,33 @@ module ck_link_lp
             end else if (got_request) begin
               // Both asked: answer the partner, and become its responder if the own LP_REQ has
               // not left yet. An LP_ACK before the own LP_REQ left answers an earlier request.
+              // With demand, refuse instead, and give up the own LP_REQ if it has not left.
               send_valid <= 1'b1;
-              send_ctl   <= CTL_LP_ACK;
-              if (!word_sent) begin
-                state <= LP_HOLD;
-                timer <= '0;
+              if (pwr_ctl.wake && !answered) begin
+                send_ctl <= CTL_LP_NAK;
+                if (!word_sent && !send_taken) state <= LP_OFF;
+              end else begin
+                send_ctl <= CTL_LP_ACK;
+                answered <= 1'b1;
+                if (!word_sent && !send_taken) begin
+                  state <= LP_HOLD;
+                  timer <= '0;
+                end
               end
-            end else if (got_end || (got_nak && got_arg == request_number)
+            end else if (pwr_ctl.wake && !answered && (!send_valid || send_ctl == CTL_LP_REQ)) begin
+              // Demand withdraws the request. The partner enters only on lock falling and this
+              // PHY stays on, so LP_CANCEL ends its wait, and its late LP_ACK is ignored here.
+              state      <= LP_OFF;
+              send_valid <= word_sent || send_taken;
+              send_ctl   <= CTL_LP_CANCEL;
+            end else if (answered && withdrawn) begin
+              answered <= 1'b0;
+            end else if (answered && got_nak && got_arg == request_number) begin
+              // The own request is refused, but the partner may still enter on this side's
+              // LP_ACK, so only the responder's wait goes on.
+              state <= LP_HOLD;
+            end else if ((answered ? got_end : requester_out)
+                         || (got_nak && got_arg == request_number)
                          || (word_sent && timer == LP_TIMER_W'(LP_ANSWER_TIMEOUT - 1))) begin
               state        <= LP_OFF;
               send_valid   <= 1'b0;
@@ -190,7 +238,7 @@ module ck_link_lp
               send_valid <= 1'b1;
               send_ctl   <= CTL_LP_ACK;
               timer      <= '0;
-            end else if (got_end || timer == LP_TIMER_W'(LP_HOLD_TIMEOUT - 1)) begin
+            end else if (got_end || withdrawn || timer == LP_TIMER_W'(LP_HOLD_TIMEOUT - 1)) begin
               state      <= LP_OFF;
               send_valid <= 1'b0;
             end
@@ -246,45 +294,68 @@ module ck_link_lp
 
   // WAKE PROBE
   // A partner left in low power keeps this side's lock low. Taking the own PHY through low power
-  // and back shows the partner wake_det, which wakes it.
-  logic               probe;
-  logic [PROBE_W-1:0] probe_count;
-  logic               probe_allowed;
+  // and back shows the partner wake_det, which wakes it. TRAIN words stop first, because lp_req
+  // may rise only while phy_tx is idle.
+  ck_probe_state_e               probe_state;
+  logic            [PROBE_W-1:0] probe_count;
+  logic                          probe_allowed;
+  logic                          probe_quiet;
 
   assign probe_allowed = link_state == LINK_TRAIN && !lock
                       && (state == LP_OFF || state == LP_RETRAIN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      probe       <= 1'b0;
-      probe_count <= '0;
-    end else if (!probe_allowed && !probe) begin
-      probe_count <= '0;
-    end else if (probe) begin
-      if (lp_ack || probe_count == PROBE_W'(LP_ENTRY_LIMIT - 1)) begin
-        probe       <= 1'b0;
-        probe_count <= '0;
-      end else begin
-        probe_count <= probe_count + 1'b1;
-      end
-    end else if (probe_count == PROBE_W'(PROBE_LOCK_LOW - 1)) begin
-      probe       <= 1'b1;
+      probe_state <= PROBE_COUNT;
       probe_count <= '0;
     end else begin
-      probe_count <= probe_count + 1'b1;
+      unique case (probe_state)
+        PROBE_COUNT: begin
+          if (!probe_allowed) begin
+            probe_count <= '0;
+          end else if (probe_count == PROBE_W'(PROBE_LOCK_LOW - 1)) begin
+            probe_state <= PROBE_QUIET;
+            probe_count <= '0;
+          end else begin
+            probe_count <= probe_count + 1'b1;
+          end
+        end
+
+        PROBE_QUIET: begin
+          if (!probe_allowed) probe_state <= PROBE_COUNT;
+          else if (tx_empty) probe_state <= PROBE_ASK;
+        end
+
+        PROBE_ASK: begin
+          if (lp_ack || probe_count == PROBE_W'(LP_ENTRY_LIMIT - 1)) begin
+            probe_state <= PROBE_WAKE;
+            probe_count <= '0;
+          end else begin
+            probe_count <= probe_count + 1'b1;
+          end
+        end
+
+        PROBE_WAKE: begin
+          if (!lp_ack) probe_state <= PROBE_COUNT;
+        end
+
+        default: probe_state <= PROBE_COUNT;
+      endcase
     end
   end
+
+  assign probe_quiet = probe_state != PROBE_COUNT;
 
   // OUTPUTS
   // The link state follows in the same edge as the handshake, so no word is chosen once lp_req
   // is high.
-  assign enter_low  = state == LP_COMMIT && link_up && tx_empty;
-  assign exit_low   = state == LP_WAKE && !lp_ack && link_state == LINK_LOW;
-  assign lp_req     = state == LP_ENTER || state == LP_SLEEP || probe;
-  assign tx_hold    = state inside {LP_ASK, LP_HOLD, LP_COMMIT};
-  assign tx_quiet   = state == LP_COMMIT;
-  assign train_hold = state inside {LP_ASK, LP_HOLD, LP_COMMIT};
-  assign ram_sleep  = pwr_ctl.ram_sleep && state == LP_SLEEP;
+  assign enter_low   = state == LP_COMMIT && link_up && tx_empty;
+  assign exit_low    = state == LP_WAKE && !lp_ack && link_state == LINK_LOW;
+  assign lp_req      = state == LP_ENTER || state == LP_SLEEP || probe_state == PROBE_ASK;
+  assign tx_hold     = state inside {LP_ASK, LP_HOLD, LP_COMMIT};
+  assign tx_quiet    = state == LP_COMMIT || probe_quiet;
+  assign train_hold  = state inside {LP_ASK, LP_HOLD, LP_COMMIT};
+  assign ram_sleep   = pwr_ctl.ram_sleep && state == LP_SLEEP;
 
   always_comb begin
     pwr            = '0;
@@ -315,6 +386,11 @@ module ck_link_lp
   a_send_in_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)
     send_valid |-> state inside {LP_OFF, LP_ASK, LP_HOLD});
+  a_hold_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) state == LP_HOLD |-> answered);
+  a_probe_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    probe_state == PROBE_QUIET && tx_empty && probe_allowed |=> lp_req && tx_quiet);
 `endif
 
 endmodule

@@ -147,6 +147,14 @@ package ck_link_pkg;
     LP_RETRAIN = 3'd7   // training after the wake
   } ck_lp_state_e;
 
+  // Wake probe of a link that trains without lock.
+  typedef enum logic [1:0] {
+    PROBE_COUNT = 2'd0,  // counting cycles of lock low
+    PROBE_QUIET = 2'd1,  // no word chosen, waiting for the last one to leave
+    PROBE_ASK   = 2'd2,  // lp_req high until lp_ack or the entry limit
+    PROBE_WAKE  = 2'd3   // lp_req low, waiting for lp_ack to fall
+  } ck_probe_state_e;
+
   // A received word after the sideword check, one cycle after the data term was registered.
   typedef struct packed {
     logic              valid;

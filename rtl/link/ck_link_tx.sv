@@ -22,6 +22,7 @@ module ck_link_tx
     output logic           lp_sent,
     input  logic           hold,             // take no flit
     input  logic           quiet,            // choose no word
+    input  logic           enter_low,        // UP to LOW at the next edge
     input  logic           lp_req,
     input  logic           ram_sleep,
     output logic           idle,             // everything acknowledged, no replay, no packet open
@@ -150,7 +151,7 @@ module ck_link_tx
     ctl_next  = CTL_CARRIER;
     arg_next  = '0;
     if (!link_up) begin
-      if (link_train) begin
+      if (link_train && !quiet) begin
         slot_next = SLOT_CTRL;
         ctl_next = CTL_TRAIN;
         arg_next = '0;
@@ -268,6 +269,11 @@ module ck_link_tx
           replay_ptr     <= start_seq;
           marker_pending <= 1'b1;
           marker_seq     <= start_seq;
+        end else if (enter_low) begin
+          // A REPLAY not sent before entry answers a NAK of a control word and has nothing to
+          // resend, so it is dropped.
+          replaying      <= 1'b0;
+          marker_pending <= 1'b0;
         end else begin
           if (slot_next == SLOT_CTRL && ctl_next == CTL_REPLAY) marker_pending <= 1'b0;
           if (slot_next == SLOT_REPLAY) replay_ptr <= replay_ptr + 1'b1;
@@ -451,7 +457,9 @@ module ck_link_tx
   a_sleep_empty :
   assert property (@(posedge clk) disable iff (!rst_n) ram_sleep |-> unacked == '0 && !ram_enable);
   a_quiet_before_low :
-  assert property (@(posedge clk) disable iff (!rst_n) lp_req && !link_train |-> !phy_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) lp_req |-> !phy_valid);
+  a_entry_nothing_to_resend :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_low |-> unacked == '0);
   a_marker_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_next == SLOT_REPLAY |-> !marker_pending);

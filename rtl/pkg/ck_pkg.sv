@@ -267,13 +267,14 @@ package ck_pkg;
   } ck_word_kind_e;
 
   typedef enum logic [3:0] {
-    CTL_CARRIER = 4'h0,  // ACK and credits only
-    CTL_NAK     = 4'h1,  // arg is the next expected sequence number
-    CTL_REPLAY  = 4'h2,  // arg is the first sequence number resent
-    CTL_TRAIN   = 4'h3,
-    CTL_LP_REQ  = 4'h4,
-    CTL_LP_ACK  = 4'h5,
-    CTL_LP_NAK  = 4'h6
+    CTL_CARRIER   = 4'h0,  // ACK and credits only
+    CTL_NAK       = 4'h1,  // arg is the next expected sequence number
+    CTL_REPLAY    = 4'h2,  // arg is the first sequence number resent
+    CTL_TRAIN     = 4'h3,
+    CTL_LP_REQ    = 4'h4,
+    CTL_LP_ACK    = 4'h5,
+    CTL_LP_NAK    = 4'h6,
+    CTL_LP_CANCEL = 4'h7   // arg is the number of the LP_REQ withdrawn
   } ck_ctl_e;
 
   typedef struct packed {
