@@ -11,6 +11,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ck_icn.sv" -match "*in_occupancy*"
 lint_off -rule SYNCASYNCNET -file "*rtl/common/ck_reset_sync.sv"
 // Hard macro and cell declarations have ports and no body.
 lint_off -file "*syn/asap7_blackbox.sv"
-// The head candidates of the VC allocator share one block with its output VC choice, so
-// out_demand seems to depend on port_clk_en. Per bit it does not, and Yosys finds no loop.
-lint_off -rule UNOPTFLAT -file "*rtl/top/ck_icn.sv" -match "*ck_icn.out_demand*"

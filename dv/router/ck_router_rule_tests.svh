@@ -108,3 +108,54 @@ task automatic test_demand();
   demand_case(PORT_ZP, 0, PORT_H0, EJECT_CREDITS);
   demand_case(PORT_XP, 1, PORT_H1, EJECT_CREDITS);
 endtask
+
+// RESERVATION WINDOW OF A BUSY INPUT
+// Input A streams X to output P while its head Y waits for a credit of output Q. Y's credit
+// returns while X has most of its flits left, so A may not hold Q. An idle input B then sends W
+// to Q, which meets no other packet at its input or output and must leave at the zero-load
+// latency, ahead of Y.
+task automatic far_hold_case(input int in_port, input int idle_port, input int p, input int q);
+  ck_xyz_t to_p;
+  ck_xyz_t to_q;
+  bit host_p;
+  bit host_q;
+  ck_router_pkt fill;
+  ck_router_pkt head;
+  ck_router_pkt stream;
+  ck_router_pkt late;
+  int latency;
+  if (!dst_for_port(p, 1'b1, to_p, host_p) || !dst_for_port(q, 1'b1, to_q, host_q))
+    tb_error("no destination for the reservation case");
+
+  // Output Q has no credit left for class 1, one reserved credit for class 0 D0
+  for (int vc = 0; vc < NUM_VCS; vc++) sink_hold[q][vc] = 1'b1;
+  for (int count = 0; count < 1 + SHARED_POOL; count++) begin
+    fill = send(idle_port, 1, KIND_D0, to_q, host_q, 0, q);
+    wait_delivered(fill, 200, "reservation fill");
+  end
+  wait_cycles(20);
+
+  head = send(in_port, 1, KIND_D0, to_q, host_q, 2, q);
+  wait_cycles(10);
+  stream = send(in_port, 0, KIND_D0, to_p, host_p, MAX_PAYLOAD, p);
+  sink_release[q][fill.out_vc] = 1;
+  wait_cycles(4);
+  late = send(idle_port, 0, KIND_D0, to_q, host_q, MAX_PAYLOAD, q);
+  wait_delivered(late, 200, "packet of an idle input to a free output");
+  wait_delivered(head, 200, "head behind the reservation window");
+
+  latency = int'(late.out_cycle - late.sent_cycle);
+  if (latency > 4)
+    tb_error($sformatf("input %0d to free output %0d took %0d cycles", idle_port, q, latency));
+  if (head.out_cycle < late.out_cycle)
+    tb_error($sformatf("output %0d was held by input %0d far from its tail", q, in_port));
+  drain();
+endtask
+
+task automatic test_far_hold();
+  apply_reset(make_cfg(8, 8, 8, 3, 3, 3));
+  wait_cycles(4);
+  far_hold_case(PORT_H0, PORT_H1, PORT_XP, PORT_YP);
+  far_hold_case(PORT_XM, PORT_H0, PORT_YM, PORT_ZP);
+  far_hold_case(PORT_H1, PORT_ZM, PORT_H0, PORT_XP);
+endtask

@@ -354,6 +354,7 @@ module ck_router_tb;
       "refcheck": test_refcheck();
       "second_bid": test_second_bid();
       "demand": test_demand();
+      "far_hold": test_far_hold();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

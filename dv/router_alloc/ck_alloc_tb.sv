@@ -61,6 +61,9 @@ module ck_alloc_tb;
   logic clk;
   logic rst_n;
   ck_bid_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] bid;
+  ck_bid_t [NUM_PORTS-1:0] arrive_bid;
+  ck_vc_t [NUM_PORTS-1:0] arrive_vc;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][3:0] arrive_place;
   ck_credit_state_t [NUM_PORTS-1:0] credit_state;
   logic [NUM_PORTS-1:0] out_busy;
   ck_grant_t [NUM_PORTS-1:0] grant;
@@ -105,6 +108,9 @@ module ck_alloc_tb;
       .clk         (clk),
       .rst_n       (rst_n),
       .bid         (bid),
+      .arrive_bid  (arrive_bid),
+      .arrive_vc   (arrive_vc),
+      .arrive_place(arrive_place),
       .credit_state(credit_state),
       .out_busy    (out_busy),
       .grant       (grant),
@@ -319,6 +325,36 @@ module ck_alloc_tb;
           bid[port][vc][slot] <= value;
         end
       end
+    end
+
+    // One header per input may be announced in the cycle before its bid shows, as the input
+    // buffer does, so its VC choice is ready with the bid. Others get theirs a cycle later.
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ck_bid_t                    next_bid;
+      ck_vc_t                     next_vc;
+      logic    [NUM_VCS-1:0][3:0] place;
+      next_bid = '0;
+      next_vc  = '0;
+      place    = '0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        int shown;
+        shown = 0;
+        while (shown < vc_queue[port][vc].size()
+               && packets[vc_queue[port][vc][shown]].arrive <= cycle)
+        shown++;
+        if (!next_bid.valid && shown <= 2 && shown < vc_queue[port][vc].size()
+            && packets[vc_queue[port][vc][shown]].arrive == cycle + 1) begin
+          packet_t packet = packets[vc_queue[port][vc][shown]];
+          next_bid.valid = 1'b1;
+          next_bid.len   = LEN_W'(packet.len);
+          next_bid.route = packet.route;
+          next_vc        = ck_vc_t'(vc);
+          place[vc]      = {shown == 2, shown == 1, shown == 1, shown == 0};
+        end
+      end
+      arrive_bid[port]   <= next_bid;
+      arrive_vc[port]    <= next_vc;
+      arrive_place[port] <= place;
     end
   endfunction
 
@@ -604,21 +640,22 @@ module ck_alloc_tb;
 
   // Two inputs to one output, and one input to two outputs: no idle cycle between packets.
   task automatic test_back_to_back();
+    localparam int FIRST_BID = 2;  // after a cycle in which the headers are announced
+    ck_route_t to_zp_d0;
+    ck_route_t to_zp_d1;
+    ck_route_t to_xp;
+    ck_route_t to_h1;
+    to_zp_d0 = ordered_route(PORT_ZP, KIND_D0, CLASS_REQ);
+    to_zp_d1 = ordered_route(PORT_ZP, KIND_D1, CLASS_REQ);
+    to_xp    = adaptive_route(6'b000001, PORT_XP, CLASS_REQ);
+    to_h1    = ordered_route(PORT_H1, KIND_D0, CLASS_RSP);
     for (int index = 0; index < 4; index++) begin
-      void'(add_packet(
-          0, ck_vc(CLASS_REQ, KIND_D0), MAX_PAYLOAD, ordered_route(PORT_ZP, KIND_D0, CLASS_REQ), 0
-      ));
-      void'(add_packet(
-          3, ck_vc(CLASS_REQ, KIND_D1), MAX_PAYLOAD, ordered_route(PORT_ZP, KIND_D1, CLASS_REQ), 0
-      ));
+      void'(add_packet(0, ck_vc(CLASS_REQ, KIND_D0), MAX_PAYLOAD, to_zp_d0, FIRST_BID));
+      void'(add_packet(3, ck_vc(CLASS_REQ, KIND_D1), MAX_PAYLOAD, to_zp_d1, FIRST_BID));
     end
     for (int index = 0; index < 4; index++) begin
-      void'(add_packet(
-          2, ck_vc(CLASS_REQ, KIND_A0), index % 3, adaptive_route(6'b000001, PORT_XP, CLASS_REQ), 0
-      ));
-      void'(add_packet(
-          2, ck_vc(CLASS_RSP, KIND_D0), 2, ordered_route(PORT_H1, KIND_D0, CLASS_RSP), 0
-      ));
+      void'(add_packet(2, ck_vc(CLASS_REQ, KIND_A0), index % 3, to_xp, FIRST_BID));
+      void'(add_packet(2, ck_vc(CLASS_RSP, KIND_D0), 2, to_h1, FIRST_BID));
     end
     window_start = 0;
     window_end   = 1000;
@@ -631,8 +668,8 @@ module ck_alloc_tb;
            ));
     end
     // Bid, read and crossbar cycles come before the output register.
-    if (first_head_cycle - 1 > 3) begin
-      fail($sformatf("first header out %0d cycles after its bid", first_head_cycle - 1));
+    if (first_head_cycle - FIRST_BID > 3) begin
+      fail($sformatf("first header out %0d cycles after its bid", first_head_cycle - FIRST_BID));
     end
   endtask
 
@@ -716,6 +753,9 @@ module ck_alloc_tb;
     out_load       = '0;
     out_load_count = '0;
     bid            = '0;
+    arrive_bid     = '0;
+    arrive_vc      = '0;
+    arrive_place   = '0;
     out_credit     = '0;
     xbar_valid     = '0;
     xbar_flit      = '0;

@@ -9,7 +9,7 @@ module ck_ibuf
     input  logic                                     rst_n,
     input  ck_route_cfg_t                            route_cfg,
     // POWER
-    input  logic                                     clk_en,      // port clock enable, for sleep
+    input  logic                                     clk_en,        // port clock enable, for sleep
     output logic                                     empty,
     // ARRIVALS
     input  logic                                     in_valid,
@@ -20,6 +20,9 @@ module ck_ibuf
     output logic          [  NUM_VCS-1:0][OCC_W-1:0] occupancy,
     // ALLOCATION
     output ck_bid_t       [  NUM_VCS-1:0][      1:0] bid,
+    output ck_bid_t                                  arrive_bid,    // header written now
+    output ck_vc_t                                   arrive_vc,
+    output logic          [  NUM_VCS-1:0][      3:0] arrive_place,  // its place, per grant case
     output logic                                     busy,
     output logic                                     last,
     input  ck_grant_t                                grant,
@@ -301,41 +304,75 @@ module ck_ibuf
   // VC LIST UPDATE
   // A grant takes the head or the second packet off its list at the grant edge, so the next
   // cycle's bids no longer show it. A header written in the same cycle is appended after that.
-  // Every write address is compared against the slots ahead of the grant, which then only
-  // selects among the results.
+  // A cycle makes at most two link writes, one that unlinks a second packet taken and one that
+  // appends a header. Their addresses are decoded from registers, and the late grant only
+  // selects and enables them.
   logic [NUM_VCS-1:0] list_take;
   logic [NUM_VCS-1:0] list_take_second;
   logic [NUM_VCS-1:0] list_append;
-  logic [NUM_VCS-1:0] list_keeps;  // a packet stays on the list to link the new one after
+  logic [NUM_VCS-1:0] second_is_tail;
+  ck_vc_t append_vc;
+  logic append_after_one;  // the appended VC holds one packet
+  logic append_after_more;
+  logic append_behind_head;  // its second, the tail, is taken, so it links after the head
+  logic append_link;
+  slot_t vc_third[NUM_VCS];  // slot after the second
+  logic unlink;
+  logic [SLOTS-1:0] unlink_hot;  // head slot of the granted VC
+  slot_t unlink_next;  // slot after its second
+  logic [SLOTS-1:0] append_tail_hot;
+  logic [SLOTS-1:0] append_head_hot;
+  logic [SLOTS-1:0] append_hot;
 
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
       list_take[vc] = grant.valid && grant.in_vc == ck_vc_t'(vc);
       list_take_second[vc] = list_take[vc] && grant.second;
       list_append[vc] = wr_head && in_flit.vc == ck_vc_t'(vc);
-      list_keeps[vc] = vc_count[vc] > count_t'(1)
-          || (vc_count[vc] == count_t'(1) && !list_take[vc]);
+      second_is_tail[vc] = vc_second[vc] == vc_tail[vc];
     end
   end
 
-  always_comb begin
-    next_d = slot_next;
-    for (int vc = 0; vc < NUM_VCS; vc++) begin
-      logic second_is_tail;
-      second_is_tail = vc_second[vc] == vc_tail[vc];
-      tail_d[vc] = vc_tail[vc];
-      count_d[vc] = vc_count[vc] - count_t'(list_take[vc]) + count_t'(list_append[vc]);
-      if (list_take_second[vc]) begin
-        next_d[vc_head[vc]] = slot_next[vc_second[vc]];
-        if (second_is_tail) tail_d[vc] = vc_head[vc];
-      end
-    end
+  // Link writes
+  assign append_vc = in_flit.vc;
+  assign append_after_one = vc_count[append_vc] == count_t'(1);
+  assign append_after_more = vc_count[append_vc] > count_t'(1);
+  assign append_behind_head = grant.second && grant.in_vc == append_vc && second_is_tail[append_vc];
+  assign append_link = wr_head && (append_after_more
+      || (append_after_one && !(grant.valid && grant.in_vc == append_vc)));
 
+  always_comb begin
+    for (int vc = 0; vc < NUM_VCS; vc++) vc_third[vc] = slot_next[vc_second[vc]];
+  end
+
+  // Both link addresses come from the VC numbers alone, which the allocator settles well before
+  // the grant's valid bit, so the valid bit only enables the writes.
+  assign unlink      = grant.valid && grant.second;
+  assign unlink_next = vc_third[grant.in_vc];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      unlink_hot[slot]      = vc_head[grant.in_vc] == slot_t'(slot);
+      append_tail_hot[slot] = vc_tail[append_vc] == slot_t'(slot);
+      append_head_hot[slot] = vc_head[append_vc] == slot_t'(slot);
+    end
+    append_hot = grant.valid && append_behind_head ? append_head_hot : append_tail_hot;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      next_d[slot] = slot_next[slot];
+      if (unlink && unlink_hot[slot]) next_d[slot] = unlink_next;
+      if (append_link && append_hot[slot]) next_d[slot] = alloc_slot;
+    end
+  end
+
+  // Tails and counts
+  always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      if (list_append[vc]) begin
-        if (list_keeps[vc]) next_d[tail_d[vc]] = alloc_slot;
-        tail_d[vc] = alloc_slot;
-      end
+      count_t count_kept;
+      count_kept  = vc_count[vc] + count_t'(list_append[vc]);
+      count_d[vc] = list_take[vc] ? count_kept - 1'b1 : count_kept;
+      tail_d[vc]  = vc_tail[vc];
+      if (list_take_second[vc] && second_is_tail[vc]) tail_d[vc] = vc_head[vc];
+      if (list_append[vc]) tail_d[vc] = alloc_slot;
     end
   end
 
@@ -357,9 +394,10 @@ module ck_ibuf
   // The head and second packet of every VC, with their bids, are kept in flops so that the
   // allocator starts from registers. The third packet is looked up ahead of the grant.
   assign new_bid = '{valid: 1'b1, len: in_hdr.len, route: in_route};
+  assign arrive_bid = new_bid;
+  assign arrive_vc = in_flit.vc;
 
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_bid
-    slot_t   third_slot;
     ck_bid_t third_bid;
     logic    take_head;
     logic    take_second;
@@ -378,8 +416,11 @@ module ck_ibuf
     slot_t   second_slot_taken;  // head or second granted
     ck_bid_t second_bid_taken;
 
-    assign third_slot = slot_next[vc_second[vc]];
-    assign third_bid = '{valid: 1'b1, len: slot_len[third_slot], route: slot_route[third_slot]};
+    assign third_bid = '{
+            valid: 1'b1,
+            len: slot_len[vc_third[vc]],
+            route: slot_route[vc_third[vc]]
+        };
 
     assign take_head = grant.valid && grant.in_vc == ck_vc_t'(vc) && !grant.second;
     assign take_second = grant.valid && grant.in_vc == ck_vc_t'(vc) && grant.second;
@@ -387,6 +428,11 @@ module ck_ibuf
     assign count_zero = vc_count[vc] == '0;
     assign count_one = vc_count[vc] == count_t'(1);
     assign count_two = vc_count[vc] == count_t'(2);
+
+    // Head without and with a grant, then second without and with a grant.
+    assign arrive_place[vc] = {
+      append && count_two, append && count_one, append && count_one, append && count_zero
+    };
 
     // The next head and second are prepared for each grant case from registers, so the late
     // grant only selects among them.
@@ -415,7 +461,7 @@ module ck_ibuf
 
       second_slot_none  = vc_second[vc];
       second_bid_none   = bid[vc][1];
-      second_slot_taken = third_slot;
+      second_slot_taken = vc_third[vc];
       second_bid_taken  = third_bid;
       if (append && count_one) begin
         second_slot_none = alloc_slot;

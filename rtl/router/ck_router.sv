@@ -32,6 +32,9 @@ module ck_router
 
   // INTERNAL
   ck_bid_t          [NUM_PORTS-1:0][NUM_VCS-1:0][          1:0] bid;
+  ck_bid_t          [NUM_PORTS-1:0]                             arrive_bid;
+  ck_vc_t           [NUM_PORTS-1:0]                             arrive_vc;
+  logic             [NUM_PORTS-1:0][NUM_VCS-1:0][          3:0] arrive_place;
   logic             [NUM_PORTS-1:0]                             in_busy;
   logic             [NUM_PORTS-1:0]                             in_last;
   ck_grant_t        [NUM_PORTS-1:0]                             grant;
@@ -61,6 +64,7 @@ module ck_router
   logic             [NUM_PORTS-1:0]                             out_clk_on;
   logic             [NUM_PORTS-1:0]                             out_clk;
   logic                                                         alloc_clk_on;
+  logic                                                         header_in;
   logic                                                         alloc_clk;
 
   // CLOCK GATES
@@ -94,7 +98,14 @@ module ck_router
     );
   end
 
-  assign alloc_clk_on = alloc_clk_en || in_busy != '0 || out_busy != '0;
+  // The VC allocator chooses for a header in the cycle it is written, so an arriving header
+  // also runs the allocator clock. Otherwise its first bid would wait a cycle for its choice.
+  always_comb begin
+    header_in = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) header_in |= in_valid[port] && in_flit[port].head;
+  end
+
+  assign alloc_clk_on = alloc_clk_en || in_busy != '0 || out_busy != '0 || header_in;
 
   ck_clock_gate u_alloc_gate (
       .clk        (clk),
@@ -124,24 +135,27 @@ module ck_router
         .CFG    (CFG),
         .IN_PORT(ck_port_e'(port))
     ) u_ibuf (
-        .clk       (in_clk[port]),
-        .rst_n     (rst_n),
-        .route_cfg (route_cfg),
-        .clk_en    (port_clk_en[port]),
-        .empty     (in_empty[port]),
-        .in_valid  (in_valid[port]),
-        .in_flit   (in_flit[port]),
-        .free_valid(in_free_valid[port]),
-        .free_vc   (in_free_vc[port]),
-        .occupancy (in_occupancy[port]),
-        .bid       (bid[port]),
-        .busy      (in_busy[port]),
-        .last      (in_last[port]),
-        .grant     (grant[port]),
-        .accept    (accept),
-        .out_valid (read_valid[port]),
-        .out_port  (read_port[port]),
-        .out_flit  (read_flit[port])
+        .clk         (in_clk[port]),
+        .rst_n       (rst_n),
+        .route_cfg   (route_cfg),
+        .clk_en      (port_clk_en[port]),
+        .empty       (in_empty[port]),
+        .in_valid    (in_valid[port]),
+        .in_flit     (in_flit[port]),
+        .free_valid  (in_free_valid[port]),
+        .free_vc     (in_free_vc[port]),
+        .occupancy   (in_occupancy[port]),
+        .bid         (bid[port]),
+        .arrive_bid  (arrive_bid[port]),
+        .arrive_vc   (arrive_vc[port]),
+        .arrive_place(arrive_place[port]),
+        .busy        (in_busy[port]),
+        .last        (in_last[port]),
+        .grant       (grant[port]),
+        .accept      (accept),
+        .out_valid   (read_valid[port]),
+        .out_port    (read_port[port]),
+        .out_flit    (read_flit[port])
     );
   end
 
@@ -155,6 +169,9 @@ module ck_router
       .credit_state(credit_state),
       .out_busy    (out_busy_or_off),
       .grant       (grant),
+      .arrive_bid  (arrive_bid),
+      .arrive_vc   (arrive_vc),
+      .arrive_place(arrive_place),
       .req         (vc_req),
       .head_ports  (head_ports),
       .stall       (stall)

@@ -46,6 +46,9 @@ module ck_swalloc
   // cycle still counts as busy and near. The tail read decides only at the end whether a winner
   // is granted now or held, which keeps it off the arbitration path. An output whose packet
   // ends within OUT_NEAR_FLITS cycles is soon free and may be held for its next packet.
+  // The output enables follow the demand of this cycle's head bids, so they arrive late and act
+  // only on the winners. Second packets are not part of that demand and bid only for outputs
+  // enabled in the cycle before, so an input never keeps picking an output that stays off.
   logic      [NUM_PORTS-1:0] in_free;
   logic      [NUM_PORTS-1:0] in_now;  // free, or its tail read this cycle
   logic      [NUM_PORTS-1:0] in_near;
@@ -55,6 +58,7 @@ module ck_swalloc
   logic      [NUM_PORTS-1:0] out_open;
   logic      [NUM_PORTS-1:0] out_soon;  // frees shortly, may be held now
   logic      [NUM_PORTS-1:0] out_now;  // free, or its tail read this cycle
+  logic      [NUM_PORTS-1:0] out_was_enabled;
 
   always_comb begin
     out_freeing = '0;
@@ -69,8 +73,8 @@ module ck_swalloc
         out_near[in_output[in_port]] = 1'b1;
       end
     end
-    out_open = ~out_joined & ~out_held & out_enable;
-    out_soon = out_joined & out_near & ~out_held & out_enable;
+    out_open = ~out_joined & ~out_held;
+    out_soon = out_joined & out_near & ~out_held;
     out_now  = ~out_joined | out_freeing;
   end
 
@@ -102,11 +106,12 @@ module ck_swalloc
         head_ok = head_req.valid && out_open[head_req.out_port];
         second_ok  = second_req.valid && head_req.valid && !out_open[head_req.out_port]
                   && !head_ports[in_port][vc][second_req.out_port]
+                  && out_was_enabled[second_req.out_port]
                   && out_open[second_req.out_port];
         head_soon = head_req.valid && out_soon[head_req.out_port];
         second_soon = second_req.valid && head_req.valid && !out_open[head_req.out_port]
             && !out_soon[head_req.out_port] && !head_ports[in_port][vc][second_req.out_port]
-            && out_soon[second_req.out_port];
+            && out_soon[second_req.out_port] && out_was_enabled[second_req.out_port];
         use_head = head_ok || (!second_ok && head_soon);
         vc_bid[in_port][vc] = head_ok || second_ok;
         vc_soon_bid[in_port][vc] = head_soon || second_soon;
@@ -257,6 +262,7 @@ module ck_swalloc
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_old;
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_win;  // [output][input], one-hot
   logic  [NUM_PORTS-1:0]                out_win_valid;
+  logic  [NUM_PORTS-1:0]                out_taken;  // winner on an enabled output
   port_t [NUM_PORTS-1:0]                unused_win_input;
 
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_req_free;
@@ -282,6 +288,8 @@ module ck_swalloc
     end
   end
 
+  assign out_taken = out_win_valid & out_enable;
+
   for (genvar out_port = 0; out_port < NUM_PORTS; out_port++) begin : g_output
     ck_age_arb #(
         .N(NUM_PORTS)
@@ -290,7 +298,7 @@ module ck_swalloc
         .rst_n      (rst_n),
         .req        (out_req[out_port]),
         .old        (out_old[out_port]),
-        .advance    (1'b1),
+        .advance    (out_enable[out_port]),
         .grant      (out_win[out_port]),
         .grant_idx  (unused_win_input[out_port]),
         .grant_valid(out_win_valid[out_port])
@@ -328,7 +336,7 @@ module ck_swalloc
       won_now  = 1'b0;
       won_port = '0;
       for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
-        if (out_win_valid[out_port] && out_win[out_port][in_port]) begin
+        if (out_taken[out_port] && out_win[out_port][in_port]) begin
           won_port        = won_port | port_t'(out_port);
           won_now         = won_now || out_now[out_port];
           in_won[in_port] = 1'b1;
@@ -354,7 +362,7 @@ module ck_swalloc
     end
 
     for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
-      take[out_port].valid    = out_win_valid[out_port];
+      take[out_port].valid    = out_taken[out_port];
       take[out_port].out_port = ck_port_e'(out_port);
       for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
         if (out_win[out_port][in_port]) begin
@@ -368,18 +376,20 @@ module ck_swalloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_joined      <= '0;
-      in_output      <= '0;
-      out_joined     <= '0;
-      out_held       <= '0;
-      hold_valid     <= '0;
-      hold           <= '0;
-      hold_flits     <= '0;
-      in_remaining   <= '0;
-      chosen_valid   <= '0;
-      chosen_blocked <= '0;
-      chosen_vc      <= '0;
+      in_joined       <= '0;
+      in_output       <= '0;
+      out_joined      <= '0;
+      out_held        <= '0;
+      hold_valid      <= '0;
+      hold            <= '0;
+      hold_flits      <= '0;
+      in_remaining    <= '0;
+      chosen_valid    <= '0;
+      chosen_blocked  <= '0;
+      chosen_vc       <= '0;
+      out_was_enabled <= '0;
     end else begin
+      out_was_enabled <= out_enable;
       hold <= hold_next;
       hold_flits <= hold_flits_next;
       for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin

@@ -10,6 +10,9 @@ module ck_vcalloc
     input ck_credit_state_t [NUM_PORTS-1:0] credit_state,  // per output
     input logic [NUM_PORTS-1:0] out_busy,  // per output, registered
     input ck_grant_t [NUM_PORTS-1:0] grant,  // per input
+    input ck_bid_t [NUM_PORTS-1:0] arrive_bid,  // header written this cycle
+    input ck_vc_t [NUM_PORTS-1:0] arrive_vc,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][3:0] arrive_place,  // where it lands, per case
     output ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] req,
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] head_ports,  // head candidates
     output logic [NUM_PORTS-1:0] stall  // per input
@@ -42,62 +45,150 @@ module ck_vcalloc
   // OUTPUT VC PER BID
   // Adaptive bids prefer a productive port whose output is not joined, and the adaptive VC of
   // the same kind as the input VC. The search order alternates with the input VC to spread load.
+  function automatic ck_vc_req_t choose(
+      input ck_route_t route, input ck_vc_t vc,
+      input logic [0:0] in_port,  // only the parity orders the search
+      input ck_credit_state_t [NUM_PORTS-1:0] credits, input logic [NUM_PORTS-1:0] busy);
+    ck_credit_state_t                 dor_state;
+    logic             [NUM_LINKS-1:0] adapt_ok;
+    logic             [NUM_LINKS-1:0] adapt_idle;
+    logic                             need_two;
+    logic                             adaptive;
+    ck_port_e                         adapt_port;
+    ck_vc_kind_e                      adapt_kind;
+    ck_vc_kind_e                      other_kind;
+    ck_vc_req_t                       choice;
+
+    dor_state = credits[route.dor_port];
+    need_two  = route.esc_enter;
+    adaptive  = !route.eject && route.adapt_ports != '0;
+
+    for (int port = 0; port < NUM_LINKS; port++) begin
+      adapt_ok[port] = route.adapt_ports[port] && (credits[port].avail[ck_vc(route.cls, KIND_A0)] ||
+                                                   credits[port].avail[ck_vc(route.cls, KIND_A1)]);
+      adapt_idle[port] = adapt_ok[port] && !busy[port];
+    end
+    adapt_port = pick_port(adapt_idle != '0 ? adapt_idle : adapt_ok, vc[0] ^ in_port[0]);
+    adapt_kind = ck_vc_kind(ck_vc_t'(vc)) == KIND_A1 ? KIND_A1 : KIND_A0;
+    other_kind = adapt_kind == KIND_A1 ? KIND_A0 : KIND_A1;
+    if (!credits[adapt_port].avail[ck_vc(route.cls, adapt_kind)]) begin
+      adapt_kind = other_kind;
+    end
+
+    choice = '0;
+    if (adaptive && adapt_ok != '0) begin
+      choice.valid    = 1'b1;
+      choice.out_port = adapt_port;
+      choice.out_vc   = ck_vc(route.cls, adapt_kind);
+    end else begin
+      // An adaptive packet that finds no adaptive VC enters escape at the ordered port.
+      if (adaptive) need_two = 1'b1;
+      choice.out_port = route.dor_port;
+      if (adaptive || (!route.eject && route.dor_kind == KIND_E)) begin
+        choice.out_vc = ck_vc(route.cls, KIND_E);
+        choice.valid  = dor_state.esc_free[route.cls] >= (need_two ? 2'd2 : 2'd1);
+      end else begin
+        choice.out_vc = ck_vc(route.cls, route.eject ? KIND_D0 : route.dor_kind);
+        choice.valid  = dor_state.avail[choice.out_vc];
+      end
+    end
+    return choice;
+  endfunction
+
+  // CHOICES FOR THE NEXT CYCLE
+  // Each choice is made one cycle ahead for the bid that will stand in its place, from this
+  // cycle's credits, and then only checked against its bid and the credits of its own cycle.
+  // This keeps the VC choice off the allocation path. A packet moving up to second place after
+  // a grant has no choice for that one cycle.
+  ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] choice_now;
+  ck_vc_req_t [NUM_PORTS-1:0]                   choice_arrive;
+  ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] choice_next;
+  ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] choice_q;
+
+  always_comb begin
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      choice_arrive[in_port] = choose(arrive_bid[in_port].route, arrive_vc[in_port], 1'(in_port),
+                                      credit_state, out_busy);
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        logic take_head;
+        logic take_second;
+        for (int slot = 0; slot < 2; slot++) begin
+          choice_now[in_port][vc][slot] = choose(bid[in_port][vc][slot].route, ck_vc_t'(vc),
+                                                 1'(in_port), credit_state, out_busy);
+        end
+        take_head = grant[in_port].valid && grant[in_port].in_vc == ck_vc_t'(vc)
+            && !grant[in_port].second;
+        take_second = grant[in_port].valid && grant[in_port].in_vc == ck_vc_t'(vc)
+            && grant[in_port].second;
+        if (take_head) begin
+          choice_next[in_port][vc][0] = arrive_place[in_port][vc][1] ? choice_arrive[in_port]
+              : choice_now[in_port][vc][1];
+        end else if (take_second) begin
+          choice_next[in_port][vc][0] = arrive_place[in_port][vc][1] ? choice_arrive[in_port]
+              : choice_now[in_port][vc][0];
+        end else begin
+          choice_next[in_port][vc][0] = arrive_place[in_port][vc][0] ? choice_arrive[in_port]
+              : choice_now[in_port][vc][0];
+        end
+        if (take_head || take_second) begin
+          choice_next[in_port][vc][1] = arrive_place[in_port][vc][3] ? choice_arrive[in_port] : '0;
+        end else begin
+          choice_next[in_port][vc][1] = arrive_place[in_port][vc][2] ? choice_arrive[in_port]
+              : choice_now[in_port][vc][1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) choice_q <= '0;
+    else choice_q <= choice_next;
+  end
+
+  // REQUESTS
+  // A choice is checked against the route of its bid as well as the credits, so a choice made
+  // for another packet can never be granted. It sits beside the credit check, off the path.
   always_comb begin
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         for (int slot = 0; slot < 2; slot++) begin
-          ck_route_t                        route;
-          ck_credit_state_t                 dor_state;
-          logic             [NUM_LINKS-1:0] adapt_ok;
-          logic             [NUM_LINKS-1:0] adapt_idle;
-          logic                             need_two;
-          logic                             adaptive;
-          ck_port_e                         adapt_port;
-          ck_vc_kind_e                      adapt_kind;
-          ck_vc_kind_e                      other_kind;
-          ck_vc_req_t                       choice;
-
-          route     = bid[in_port][vc][slot].route;
-          dor_state = credit_state[route.dor_port];
-          need_two  = route.esc_enter;
-          adaptive  = !route.eject && route.adapt_ports != '0;
-
-          for (int port = 0; port < NUM_LINKS; port++) begin
-            adapt_ok[port] = route.adapt_ports[port] &&
-                (credit_state[port].avail[ck_vc(route.cls, KIND_A0)] ||
-                 credit_state[port].avail[ck_vc(route.cls, KIND_A1)]);
-            adapt_idle[port] = adapt_ok[port] && !out_busy[port];
+          ck_vc_req_t       choice;
+          ck_credit_state_t state;
+          ck_route_t        route;
+          logic             adaptive;
+          logic             legal;
+          logic             need_two;
+          choice = choice_q[in_port][vc][slot];
+          route = bid[in_port][vc][slot].route;
+          state = credit_state[choice.out_port];
+          adaptive = !route.eject && route.adapt_ports != '0;
+          need_two = route.esc_enter || adaptive;
+          legal = choice.out_port == route.dor_port &&
+              choice.out_vc == ck_vc(route.cls, route.eject ? KIND_D0 : route.dor_kind);
+          if (adaptive) begin
+            legal = (choice.out_port == route.dor_port && choice.out_vc == ck_vc(route.cls, KIND_E))
+                || (ck_port_is_link(choice.out_port) && route.adapt_ports[
+                    choice.out_port[PORT_W-1:0]] && (choice.out_vc == ck_vc(route.cls, KIND_A0) ||
+                                                     choice.out_vc == ck_vc(route.cls, KIND_A1)));
           end
-          adapt_port = pick_port(adapt_idle != '0 ? adapt_idle : adapt_ok, vc[0] ^ in_port[0]);
-          adapt_kind = ck_vc_kind(ck_vc_t'(vc)) == KIND_A1 ? KIND_A1 : KIND_A0;
-          other_kind = adapt_kind == KIND_A1 ? KIND_A0 : KIND_A1;
-          if (!credit_state[adapt_port].avail[ck_vc(route.cls, adapt_kind)]) begin
-            adapt_kind = other_kind;
-          end
-
-          choice = '0;
-          if (adaptive && adapt_ok != '0) begin
-            choice.valid    = 1'b1;
-            choice.out_port = adapt_port;
-            choice.out_vc   = ck_vc(route.cls, adapt_kind);
-          end else begin
-            // An adaptive packet that finds no adaptive VC enters escape at the ordered port.
-            if (adaptive) need_two = 1'b1;
-            choice.out_port = route.dor_port;
-            if (adaptive || (!route.eject && route.dor_kind == KIND_E)) begin
-              choice.out_vc = ck_vc(route.cls, KIND_E);
-              choice.valid  = dor_state.esc_free[route.cls] >= (need_two ? 2'd2 : 2'd1);
-            end else begin
-              choice.out_vc = ck_vc(route.cls, route.eject ? KIND_D0 : route.dor_kind);
-              choice.valid  = dor_state.avail[choice.out_vc];
-            end
-          end
-          choice.valid = choice.valid && bid[in_port][vc][slot].valid;
+          choice.valid = choice.valid && bid[in_port][vc][slot].valid && legal
+              && state.avail[choice.out_vc]
+              && !(ck_vc_kind(choice.out_vc) == KIND_E && need_two &&
+              state.esc_free[route.cls] != 2'd2);
           choice.len = bid[in_port][vc][slot].len;
           choice.old = slot == 0 && age[in_port][vc] == '1;
           req[in_port][vc][slot] = choice;
         end
+      end
+    end
+  end
 
+  // HEAD CANDIDATES
+  // Kept apart from the requests, which depend on the output state, so that out_demand is
+  // plainly a function of the bids alone.
+  always_comb begin
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
         head_ports[in_port][vc] = NUM_PORTS'(bid[in_port][vc][0].route.adapt_ports);
         head_ports[in_port][vc][bid[in_port][vc][0].route.dor_port] = 1'b1;
       end
