@@ -106,12 +106,14 @@ Fields not listed read as zero and ignore writes. The reset value is zero unless
      - RO, write clears
      - c: 0 lp_entry, 1 wake, 2 wake_error
 
-Counters are 32 bits, count one per event and wrap. A write to a counter clears it, and an event
-in the same cycle is counted after the clear.
+Counters are 32 bits, count one per event and wrap. Events are registered where they enter the
+register block, so an event that a unit signals in cycle t is counted, and sets its IRQ_STATUS
+bit, at the rising edge that ends cycle t + 1. A write to a counter clears it at the edge that
+ends the access phase, and an event counted at the same edge is added after the clear.
 
 PWR_STATUS and PWR_CNT are indexed by router port, so ports 6 and 7 are the host ports H0 and H1.
-A port counts ``lp_entry`` in the cycle after it reaches state LOW and ``wake`` in the cycle after
-it leaves LOW. A host port enters LOW when its router units are gated and never counts a
+A port signals ``lp_entry`` in the cycle after it reaches state LOW and ``wake`` in the cycle
+after it leaves LOW. A host port enters LOW when its router units are gated and never counts a
 ``wake_error``.
 
 Interrupt sources, by IRQ_STATUS bit: 0 partner_reset, 1 lost_packet, 2 retrain, 3 lost_word,
@@ -119,8 +121,8 @@ Interrupt sources, by IRQ_STATUS bit: 0 partner_reset, 1 lost_packet, 2 retrain,
 11 rx_timeout, 12 wake_error. A bit is set by any event of its source, on any link or port for the
 link and power sources, and stays set until software writes 1 to it. Bit 7 is also set by
 ``cts_drop``, because a CTS that matches no waiting transfer is a packet matching no state. An
-event in the same cycle as the clearing write leaves the bit set. ``irq`` is high while any bit is
-set in both IRQ_STATUS and IRQ_ENABLE.
+event that sets its bit at the same edge as the clearing write leaves the bit set. ``irq`` is
+high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 An access to an unmapped address completes with PSLVERR, reads zero and writes nothing. Writes to
 read-only registers are ignored without an error. A write to a connection table entry takes

@@ -21,6 +21,7 @@ module ck_csr_tb;
   ck_rconn_t [CFG.recv_conns-1:0] rconn;
   logic rconn_reset;
   logic [CONN_W-1:0] rconn_reset_idx;
+  logic cfg_written;
   ck_link_evt_t [NUM_LINKS-1:0] link_evt;
   ck_router_evt_t [NUM_PORTS-1:0] router_evt;
   ck_inject_evt_t inject_evt;
@@ -47,6 +48,7 @@ module ck_csr_tb;
       .rconn          (rconn),
       .rconn_reset    (rconn_reset),
       .rconn_reset_idx(rconn_reset_idx),
+      .cfg_written    (cfg_written),
       .link_evt       (link_evt),
       .router_evt     (router_evt),
       .inject_evt     (inject_evt),
@@ -62,6 +64,7 @@ module ck_csr_tb;
   int last_sconn_reset = -1;
   int rconn_resets = 0;
   int last_rconn_reset = -1;
+  int writes_seen = 0;
 
   task automatic fail(string text);
     $display("%%Error: %s", text);
@@ -126,6 +129,7 @@ module ck_csr_tb;
       rconn_resets++;
       last_rconn_reset = int'(rconn_reset_idx);
     end
+    if (rst_n && cfg_written) writes_seen++;
   end
 
   initial begin
@@ -161,9 +165,11 @@ module ck_csr_tb;
     rd_check(16'h018, 32'h0);
     rd_check(16'h024, 32'h0);
 
-    // read-write fields, unused bits read zero
+    // read-write fields, unused bits read zero, one write pulse per write
+    if (writes_seen != 0) fail("write pulse without a write");
     wr(16'h004, 32'hFFFF_FFFF);
     rd_check(16'h004, 32'h001F_1F1F);
+    if (writes_seen != 1) fail($sformatf("%0d write pulses for one write", writes_seen));
     @(posedge clk);
     if (route_cfg.here != '{z: 5'd31, y: 5'd31, x: 5'd31}) fail("NODE output");
     wr(16'h008, 32'h0004_0302);
@@ -250,12 +256,14 @@ module ck_csr_tb;
     router_evt[7].stall <= 1'b1;
     repeat (5) @(posedge clk);
     router_evt[7].stall <= 1'b0;
+    @(posedge clk);
     rd_check(16'hA00 + 16'h10 * 7 + 4 * 2, 32'd5);
     eject_evt.pkt_ejected <= 2'd2;
     @(posedge clk);
     eject_evt.pkt_ejected <= 2'd1;
     @(posedge clk);
     eject_evt.pkt_ejected <= 2'd0;
+    @(posedge clk);
     rd_check(16'hB00 + 4 * 4, 32'd3);
     wr(16'hB00 + 4 * 4, 32'h0);
     rd_check(16'hB00 + 4 * 4, 32'd0);
@@ -268,6 +276,7 @@ module ck_csr_tb;
     eject_evt.drop_pkt <= 1'b1;
     @(posedge clk);
     eject_evt.drop_pkt <= 1'b0;
+    @(posedge clk);
     rd_check(16'h024, 32'h0000_0080);
     wr(16'h028, 32'h0000_0080);
     @(posedge clk);
@@ -285,16 +294,44 @@ module ck_csr_tb;
     eject_evt.data_drop <= 1'b1;
     @(posedge clk);
     eject_evt.data_drop <= 1'b0;
+    @(posedge clk);
     rd_check(16'hB00 + 4 * 10, 32'd3);
     rd_check(16'hB00 + 4 * 11, 32'd1);
     rd_check(16'h024, 32'h0);
     inject_evt.cts_drop <= 1'b1;
     @(posedge clk);
     inject_evt.cts_drop <= 1'b0;
+    @(posedge clk);
     rd_check(16'hB00 + 4 * 12, 32'd1);
     rd_check(16'h024, 32'h0000_0080);
     wr(16'h024, 32'h0000_0080);
     rd_check(16'h024, 32'h0);
+
+    // an event signalled in the setup cycle of a clearing write reaches the counter and the
+    // status bit in its access cycle, so it is counted after the clear and keeps the bit set
+    eject_evt.drop_pkt <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        eject_evt.drop_pkt <= 1'b0;
+      end
+    join_none
+    wr(16'hB00 + 4 * 5, 32'h0);
+    rd_check(16'hB00 + 4 * 5, 32'd1);
+    wr(16'h024, 32'h0000_0080);
+    rd_check(16'h024, 32'h0);
+    eject_evt.drop_pkt <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        eject_evt.drop_pkt <= 1'b0;
+      end
+    join_none
+    wr(16'h024, 32'h0000_0080);
+    rd_check(16'h024, 32'h0000_0080);
+    wr(16'h024, 32'h0000_0080);
+    rd_check(16'h024, 32'h0);
+    rd_check(16'hB00 + 4 * 5, 32'd2);
 
     // power state and counters
     rd_check(16'h044, 32'h0);
@@ -312,6 +349,7 @@ module ck_csr_tb;
     pwr_evt[1].wake_error <= 1'b1;
     @(posedge clk);
     pwr_evt[1] <= '0;
+    @(posedge clk);
     rd_check(16'hC00 + 16'h10 * 4 + 4 * 0, 32'd2);
     rd_check(16'hC00 + 16'h10 * 4 + 4 * 1, 32'd1);
     rd_check(16'hC00 + 16'h10 * 4 + 4 * 2, 32'd0);

@@ -85,9 +85,14 @@ module ck_eject_tb;
     return $urandom % limit;
   endfunction
 
+  // A fault that fails in every cycle ends the run here rather than at the watchdog.
   task automatic fail(string text);
     $display("%%Error: t=%0d %s", cycle, text);
     errors++;
+    if (errors == 200) begin
+      $display("TEST FAILED with %0d errors, stopped", errors);
+      $finish;
+    end
   endtask
 
   // CONNECTION TABLE MODEL
@@ -112,6 +117,7 @@ module ck_eject_tb;
   // HOST OUTPUT DRIVERS
   // Like the router, each output holds requests and responses apart, switches between them only
   // at packet boundaries and starts a packet only with a credit for its VC.
+  bit offer_in_reset = 1'b0;  // present the first flit while in reset, so it meets the first cycle
   ck_flit_t port_queue[NUM_HOSTS][$];  // request packets
   ck_flit_t rsp_queue[NUM_HOSTS][$];  // response packets
   int unsigned packets_sent[NUM_HOSTS][NUM_VCS];
@@ -129,8 +135,18 @@ module ck_eject_tb;
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_drive
     always @(posedge clk) begin
       if (!rst_n) begin
-        ej_valid[host] <= 1'b0;
-        ej_flit[host]  <= '0;
+        // offer the first request header from the reset on, taking its credit once
+        if (offer_in_reset && !drive_inside[host] && port_queue[host].size() > 0
+            && credits_left[host][port_queue[host][0].vc] > 0) begin
+          drive_rsp[host]    = 1'b0;
+          drive_inside[host] = 1'b1;
+          credits_left[host][port_queue[host][0].vc]--;
+          ej_flit[host]  <= port_queue[host][0];
+          ej_valid[host] <= 1'b1;
+        end else if (!offer_in_reset) begin
+          ej_valid[host] <= 1'b0;
+          ej_flit[host]  <= '0;
+        end
       end else begin
         if (ej_valid[host] && ej_ready[host]) begin
           if (drive_rsp[host]) void'(rsp_queue[host].pop_front());
@@ -168,6 +184,47 @@ module ck_eject_tb;
             ej_valid[host] <= 1'b0;
           end
         end
+      end
+    end
+  end
+
+  // IDLE CHECK
+  // With idle high the clock may stop, so nothing may be held that a stopped clock would lose
+  // or repeat: a credit or event pulse, a packet not yet credited, a write, a response or a
+  // completion.
+  int unsigned heads_taken[NUM_HOSTS][NUM_VCS];
+  int unsigned credits_seen[NUM_HOSTS][NUM_VCS];
+  int unsigned idle_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      heads_taken  = '{default: '{default: 0}};
+      credits_seen = '{default: '{default: 0}};
+    end else begin
+      if (idle) begin
+        idle_cycles++;
+        if (ej_credit != '0) fail("idle high with a credit return on ej_credit");
+        if (evt != '0) fail("idle high with an event pulse");
+        if (axi_req.aw_valid || axi_req.w_valid || aw_queue.size() != 0 || b_due.size() != 0)
+          fail("idle high with a write outstanding");
+        if (resp_valid || cpl_req.valid || rx_resp_valid)
+          fail("idle high with a response or completion");
+        for (int host = 0; host < NUM_HOSTS; host++) begin
+          for (int vc = 0; vc < NUM_VCS; vc++) begin
+            if (heads_taken[host][vc] != credits_seen[host][vc])
+              fail($sformatf(
+                   "idle high with %0d packets of output %0d VC %0d not credited",
+                   heads_taken[host][vc] - credits_seen[host][vc],
+                   host,
+                   vc
+                   ));
+          end
+        end
+      end
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (ej_valid[host] && ej_ready[host] && ej_flit[host].head)
+          heads_taken[host][ej_flit[host].vc]++;
+        for (int vc = 0; vc < NUM_VCS; vc++) credits_seen[host][vc] += ej_credit[host][vc];
       end
     end
   end
@@ -980,6 +1037,196 @@ module ck_eject_tb;
     wait_done();
   endtask
 
+  // An EAGER_NEXT that arrives after the last packet of its message, at the offset that would
+  // follow it, continues no open message and must be dropped without a write.
+  task automatic send_stray_next(int host, int conn, int seq, int offset, int len);
+    ck_hdr_t hdr;
+    hdr = '0;
+    hdr.route.dst = '{z: 5'd1, y: 5'd2, x: 5'd3};
+    hdr.route.src = conn_src(conn);
+    hdr.route.dst_host = host[0];
+    hdr.route.len = LEN_W'(len);
+    hdr.route.ptype = PT_EAGER_NEXT;
+    hdr.conn = CONN_W'(conn);
+    hdr.gen = GEN_W'(conn + 3);
+    hdr.seq = MSG_SEQ_W'(seq);
+    hdr.msg.data.offset = OFFSET_W'(offset);
+    port_queue[host].push_back(header_flit(hdr, 1'b0));
+    for (int beat = 0; beat < len; beat++) begin
+      ck_flit_t flit;
+      flit = '0;
+      flit.vc = ck_vc(CLASS_REQ, KIND_D0);
+      flit.tail = beat == len - 1;
+      for (int k = 0; k < 32; k++) flit.data[8*k+:8] = 8'hC3;
+      port_queue[host].push_back(flit);
+    end
+    packets_sent[host][0]++;
+    sent_packets++;
+    exp_drop++;
+  endtask
+
+  task automatic test_stray_next();
+    int totals[] = '{512, 100, 300, 256};
+    for (int round = 0; round < 8; round++) begin
+      int host;
+      int conn;
+      int seq;
+      int total;
+      longint unsigned base;
+      host  = round % 2;
+      conn  = 20 + round % 4;
+      total = totals[round%4];
+      seq   = next_seq[conn]++;
+      base  = random_base(total + 512);
+      expect_message(conn, seq, base, total, 32'(round), ST_OK);
+      send_message(host, conn, seq, base, total, 32'(round));
+      if (round >= 4) wait_done();
+      send_stray_next(host, conn, seq, 256 * ((total + 255) / 256), 1 + round % 3);
+      wait_done();
+    end
+    // the connections still take messages
+    for (int conn = 20; conn < 24; conn++) begin
+      longint unsigned base;
+      int seq;
+      seq  = next_seq[conn]++;
+      base = random_base(600);
+      expect_message(conn, seq, base, 600, 32'(conn), ST_OK);
+      send_message(conn % 2, conn, seq, base, 600, 32'(conn));
+    end
+    wait_done();
+  endtask
+
+  // Block resets, each followed by a two-packet message on one connection whose header is
+  // offered from the reset on, so it is taken in the first cycle out of reset. The connection
+  // reset index points at the same connection throughout, without a reset request.
+  int late_take = 0;
+
+  task automatic test_first_cycle();
+    valid_pct = 100;
+    offer_in_reset = 1'b1;
+    for (int conn = 0; conn < NCONN; conn++) begin
+      longint unsigned base;
+      wait_done();
+      @(posedge clk);
+      rst_n <= 1'b0;
+      rconn_reset_idx <= CONN_W'(conn);
+      // a block reset starts every connection again at sequence number zero
+      last_ack.delete();
+      base = random_base(1000);
+      expect_message(conn, 0, base, 1000, 32'(conn), ST_OK);
+      send_message(conn % 2, conn, 0, base, 1000, 32'(conn));
+      // a message of the next connection on the other output in the same cycles
+      if (conn % 4 >= 2) begin
+        int other;
+        other = (conn + 1) % NCONN;
+        base  = random_base(1000);
+        expect_message(other, 0, base, 1000, 32'(other), ST_OK);
+        send_message(1 - conn % 2, other, 0, base, 1000, 32'(other));
+      end
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      if (!ej_valid[conn%2]) fail("first flit not offered in the first cycle after reset");
+      if (!ej_ready[conn%2]) late_take++;
+    end
+    wait_done();
+    $display("first_cycle: header taken later than the first cycle in %0d of %0d resets",
+             late_take, NCONN);
+  endtask
+
+  // A connection reset requested in the first cycle after a block reset, with a message on
+  // another connection offered from the reset on and taken in the same cycle.
+  task automatic test_reset_first();
+    valid_pct = 100;
+    offer_in_reset = 1'b1;
+    for (int round = 0; round < 8; round++) begin
+      longint unsigned base;
+      int conn;
+      conn = 40 + round;
+      wait_done();
+      @(posedge clk);
+      rst_n <= 1'b0;
+      last_ack.delete();
+      base = random_base(700);
+      expect_message(conn, 0, base, 700, 32'(round), ST_OK);
+      send_message(round % 2, conn, 0, base, 700, 32'(round));
+      repeat (3) @(posedge clk);
+      rst_n           <= 1'b1;
+      rconn_reset     <= 1'b1;
+      rconn_reset_idx <= CONN_W'(conn + 8);
+      @(posedge clk);
+      rconn_reset <= 1'b0;
+    end
+    wait_done();
+  endtask
+
+  // Every kind of work alone, so that idle rises right after each one and the idle check sees
+  // the last cycles of each: a dropped response, a response, dropped requests with and without
+  // payload, an eager message, a rendezvous, a send completion and a connection reset.
+  task automatic wait_idle();
+    int waited;
+    wait_done();
+    waited = 0;
+    while (!idle && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!idle) fail("idle stays low after the work is done");
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic test_idle();
+    longint unsigned base;
+    ck_hdr_t hdr;
+    valid_pct = 100;
+    resp_ready_pct = 100;
+    cpl_ready_pct = 100;
+    for (int round = 0; round < 4; round++) begin
+      int host;
+      int conn;
+      host = round % 2;
+      conn = 30 + round;
+      hdr = '0;
+      hdr.route.src = conn_src(conn);
+      hdr.route.ptype = PT_ACK;
+      hdr.conn = CONN_W'(conn);
+      rsp_queue[host].push_back(header_flit(hdr, 1'b1, 1'b1));
+      packets_sent[host][5]++;
+      sent_packets++;
+      exp_drop++;
+      wait_idle();
+      send_response(host, PT_ACK, conn, round, ST_OK);
+      wait_idle();
+      send_message(host, conn, 0, random_base(300), 300, 0, -1, 0, 1);
+      exp_drop += 2;
+      wait_idle();
+      hdr = request_header(conn, 0, PT_RTS, 0);
+      hdr.gen = hdr.gen + 1'b1;
+      port_queue[host].push_back(header_flit(hdr, 1'b1));
+      packets_sent[host][0]++;
+      sent_packets++;
+      exp_drop++;
+      wait_idle();
+      base = random_base(300);
+      expect_message(conn, next_seq[conn], base, 300, 32'(round), ST_OK);
+      send_message(host, conn, next_seq[conn]++, base, 300, 32'(round));
+      wait_idle();
+      base = random_base(600);
+      expect_rdv(host, conn, next_seq[conn]++, base, 600, 32'(round));
+      wait_idle();
+      add_scpl(round);
+      wait_idle();
+      @(posedge clk);
+      rconn_reset     <= 1'b1;
+      rconn_reset_idx <= CONN_W'(conn);
+      @(posedge clk);
+      rconn_reset <= 1'b0;
+      next_seq[conn] = 0;
+      wait_idle();
+    end
+    $display("idle: %0d cycles with idle high", idle_cycles);
+  endtask
+
   // Responses on both outputs in the same cycles.
   task automatic test_responses();
     valid_pct = 100;
@@ -1530,11 +1777,15 @@ module ck_eject_tb;
       "rdv_drop": test_rdv_drop();
       "rdv_full": test_rdv_full();
       "rdv_stall": test_rdv_stall();
+      "stray_next": test_stray_next();
+      "first_cycle": test_first_cycle();
       "rdv_timeout": test_rdv_timeout();
       "rsp_behind_req": test_rsp_behind_req();
       "rsp_behind_nack": test_rsp_behind_nack();
       "rsp_stall": test_rsp_stall();
       "timeout_progress": test_timeout_progress();
+      "idle": test_idle();
+      "reset_first": test_reset_first();
       default: fail({"unknown test ", test_name});
     endcase
     // received responses on output 1 are not queued, so only output 0 is checked in order

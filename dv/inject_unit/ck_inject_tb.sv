@@ -26,6 +26,7 @@ module ck_inject_tb;
   bit                                  adaptive;
   int unsigned                         eager_max;
   bit                                  all_windows_full;  // every connection gets window 16
+  bit                                  gated;  // unit clocked through a gate opened by idle
 
   // DUT
   logic                                clk;
@@ -54,10 +55,25 @@ module ck_inject_tb;
   ck_inject_evt_t                      evt;
   logic                                idle;
 
+  // CLOCK GATE
+  // The gate is open while the unit is busy or an input brings work, as the top level gates it.
+  logic                                gate_enable;
+  logic                                unit_clk;
+
+  assign gate_enable = !gated || !idle || cmd_req.valid || resp_valid || rx_resp_valid
+      || sconn_reset;
+
+  ck_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (gate_enable),
+      .test_enable(1'b0),
+      .gated_clk  (unit_clk)
+  );
+
   ck_inject #(
       .CFG(CFG)
   ) u_dut (
-      .clk            (clk),
+      .clk            (unit_clk),
       .rst_n          (rst_n),
       .route_cfg      (route_cfg),
       .ni_cfg         (ni_cfg),
@@ -239,16 +255,28 @@ module ck_inject_tb;
     end
   end
 
+  // In gated runs the driver pauses after a few commands until the unit has been idle for a
+  // while, so that its clock stops and each input has to wake it.
+  int unsigned burst_left;
+  int unsigned quiet_needed;
+  int unsigned quiet_seen;
+
   // A command stays offered, unchanged, until it is taken.
   always @(negedge clk) begin
     if (!rst_n || !cmd_req.valid || cmd_taken) cmd_req.valid <= 1'b0;
-    if (rst_n && (!cmd_req.valid || cmd_taken)) begin
+    quiet_seen = rst_n && idle ? quiet_seen + 1 : 0;
+    if (gated && burst_left == 0 && quiet_seen >= quiet_needed) begin
+      burst_left   = 1 + $urandom % 8;
+      quiet_needed = 1 + $urandom % 30;
+    end
+    if (rst_n && (!cmd_req.valid || cmd_taken) && (!gated || burst_left != 0)) begin
       for (int k = 0; k < 4; k++) begin
         int unsigned q;
         q = (cmd_turn + k) % 4;
         if (pending_cmds[q].size() != 0 && chance(80)) begin
           msg_t m;
           m = msgs[pending_cmds[q][0]];
+          if (gated) burst_left--;
           cmd_req.valid <= 1'b1;
           cmd_req.qid <= 2'(q);
           cmd_req.desc <= '0;
@@ -377,11 +405,10 @@ module ck_inject_tb;
     rx_resp <= '0;
     for (int i = 0; i < answers.size(); i++) begin
       int unsigned c;
-      c = answers[i].resp.conn;
-      // Answers of a connection are held back around its reset, so each lands clearly before or after.
-      if (answers[i].due <= cycle && !(conn_was_reset[c] && cycle + 3 >= reset_cycle[c]
-                                       && cycle <= reset_cycle[c] + 3)
-          && !(cts_hold && answers[i].resp.ptype == PT_CTS)) begin
+      bit          hold;
+      c    = answers[i].resp.conn;
+      hold = near_reset(c) || (cts_hold && answers[i].resp.ptype == PT_CTS);
+      if (answers[i].due <= cycle && !hold) begin
         int unsigned id;
         id = answers[i].id;
         rx_resp_valid <= 1'b1;
@@ -579,6 +606,13 @@ module ck_inject_tb;
     start_packet(h, flit, hdr, id, hdr.msg.data.offset);
   endfunction
 
+  // An entry is given back when its completion is loaded for the port, so a new message can take
+  // it while that completion still waits for the port.
+  function automatic bit completion_waiting(input int owner);
+    return scpl_valid && !scpl.recv && scpl.status != ST_BAD_CMD
+        && scpl.conn == CONN_W'(msgs[owner].conn) && scpl.seq == MSG_SEQ_W'(msgs[owner].seq);
+  endfunction
+
   // The RTS is header only, on the ordered request VC of the pair's host port.
   function automatic void check_rts(input int h, input ck_flit_t flit, input ck_hdr_t hdr,
                                     input int unsigned id);
@@ -591,7 +625,7 @@ module ck_inject_tb;
     first_of_message(hdr, id);
     xfer = hdr.msg.first.xfer;
     if (xfer >= CFG.xfer_entries) fail($sformatf("RTS transfer index %0d out of range", xfer));
-    else if (xfer_owner[xfer] != -1)
+    else if (xfer_owner[xfer] != -1 && !completion_waiting(xfer_owner[xfer]))
       fail($sformatf("RTS transfer index %0d still held by message %0d", xfer, xfer_owner[xfer]));
     else xfer_owner[xfer] = id;
     msgs[id].rts_seen = 1;
@@ -659,8 +693,11 @@ module ck_inject_tb;
     if (msgs[id].reset_cut) begin
       msgs[id].data_after_reset++;
       if (msgs[id].data_after_reset > 8)
-        fail($sformatf("DATA packet %0d of message %0d after its connection reset",
-                       msgs[id].data_after_reset, id));
+        fail($sformatf(
+             "DATA packet %0d of message %0d after its connection reset",
+             msgs[id].data_after_reset,
+             id
+             ));
     end
     if (msgs[id].data_first_cycle == 0) msgs[id].data_first_cycle = cycle;
     if (check_interleave) begin
@@ -814,7 +851,13 @@ module ck_inject_tb;
           if (!msgs[id].fate_set) fail("completion before any answer");
           else if (scpl.status != msgs[id].fate) begin
             fail($sformatf(
-                 "completion status %s, expected %s", scpl.status.name(), msgs[id].fate.name()));
+                 "completion status %s, expected %s (message %0d, conn %0d, seq %0d)",
+                 scpl.status.name(),
+                 msgs[id].fate.name(),
+                 id,
+                 c,
+                 msgs[id].seq
+                 ));
           end
           if (msgs[id].counted) begin
             msgs[id].counted = 0;
@@ -846,6 +889,17 @@ module ck_inject_tb;
   longint unsigned conn_reset_at  [$];
   int unsigned     conn_reset_conn[$];
 
+  // Answers of a connection are held back from three cycles before its reset to three cycles
+  // after, so each lands clearly before or after it. The scheduled time is used before the reset,
+  // because the answer and the reset are driven at the same falling edge.
+  function automatic bit near_reset(input int unsigned c);
+    if (conn_was_reset[c] && cycle <= reset_cycle[c] + 3) return 1;
+    foreach (conn_reset_at[k]) begin
+      if (conn_reset_conn[k] == c && conn_reset_at[k] <= cycle + 3) return 1;
+    end
+    return 0;
+  endfunction
+
   always @(negedge clk) begin
     sconn_reset <= 1'b0;
     if (rst_n && conn_reset_at.size() != 0 && conn_reset_at[0] == cycle) begin
@@ -868,8 +922,7 @@ module ck_inject_tb;
           msgs[i].fate = ST_TIMEOUT;
           msgs[i].counted = 0;
           msgs[i].closed = 1;
-          msgs[i].reset_cut = msgs[i].rdv && msgs[i].cts_live
-              && msgs[i].data_next < msgs[i].length;
+          msgs[i].reset_cut = msgs[i].rdv && msgs[i].cts_live && msgs[i].data_next < msgs[i].length;
           flushed++;
         end
       end
@@ -881,14 +934,28 @@ module ck_inject_tb;
   // The unit may not claim to be idle in a cycle in which it offers or owes anything. Checked
   // between edges, once the state taken at the last edge shows in idle.
   longint unsigned idle_cycles;
+  longint unsigned gated_cycles;
+  int unsigned     wakes        [4];  // command, response to send, response received, reset
 
   always @(negedge clk) begin
     if (rst_n) begin
+      if (!gate_enable) gated_cycles++;
       if (idle && (inj_valid != '0 || axi_req.ar_valid || scpl_valid || bursts.size() != 0))
         fail("idle while a flit, a read or a completion is offered or a read is outstanding");
       if (idle && (port_pkt[0].active || port_pkt[1].active)) fail("idle inside a packet");
       if (idle && resp_expect.size() != 0) fail("idle while holding a response to send");
       if (idle) idle_cycles++;
+    end
+  end
+
+  // Inputs change at the falling edge, so the wake terms are sampled after they settle.
+  always @(negedge clk) begin
+    #0.5;
+    if (rst_n && gated && idle) begin
+      if (cmd_req.valid) wakes[0]++;
+      if (resp_valid) wakes[1]++;
+      if (rx_resp_valid) wakes[2]++;
+      if (sconn_reset) wakes[3]++;
     end
   end
 
@@ -1082,6 +1149,22 @@ module ck_inject_tb;
     msgs[first+3].cts_extra = timeout_cycles + 500;
   endtask
 
+  // A connection is reset while the unit is idle, so its numbering has to restart at zero.
+  task automatic idle_reset();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 3; i++) begin
+        add_msg(2, 2, 64'h80_0000 + 64'h1_0000 * (3 * round + i), 64'hE000_0000, 100 + 700 * i);
+      end
+      while (completions < expected_completions && cycle < MAX_CYCLES) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (!idle) fail("not idle before the connection reset");
+      conn_reset_at.push_back(cycle + 3);
+      conn_reset_conn.push_back(2);
+      repeat (20) @(posedge clk);
+    end
+    add_msg(2, 2, 64'h90_0000, 64'hE100_0000, 64);
+  endtask
+
   // Rendezvous and eager messages of several connections on both host ports.
   task automatic rdv_throughput();
     for (int i = 0; i < num_msgs; i++) begin
@@ -1183,6 +1266,7 @@ module ck_inject_tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
+    gated = $test$plusargs("gated");
     void'($urandom(seed));
     read_latency = 1;
     ar_ready_percent = 100;
@@ -1212,6 +1296,11 @@ module ck_inject_tb;
     resp_to_send = 0;
     first_header_latency = 0;
     idle_cycles = 0;
+    gated_cycles = 0;
+    wakes = '{default: 0};
+    burst_left = 0;
+    quiet_needed = 0;
+    quiet_seen = 0;
     gap_cycles = 0;
     measure_start = 0;
     measure_end = 0;
@@ -1403,6 +1492,7 @@ module ck_inject_tb;
       "rdv_late": rdv_late();
       "rdv_throughput": rdv_throughput();
       "sconn_reset_data": sconn_reset_data();
+      "idle_reset": idle_reset();
       "responses": ;
       "latency": add_msg(0, 1, 64'h4_0000, 64'h9000_0000, 256);
       "rdv_latency": add_msg(0, 1, 64'h4_0000, 64'h9000_0000, 256);
@@ -1427,6 +1517,13 @@ module ck_inject_tb;
     repeat (3) @(posedge clk);
     if (!idle) fail("not idle after every message completed and every credit came back");
     if (idle_cycles == 0) fail("never idle");
+    if (gated) begin
+      $display("clock stopped in %0d of %0d cycles", gated_cycles, cycle);
+      $display("woken from idle by: command %0d, response to send %0d, response received %0d",
+               wakes[0], wakes[1], wakes[2]);
+      $display("woken from idle by: connection reset %0d", wakes[3]);
+      if (gated_cycles == 0) fail("clock never stopped");
+    end
 
     foreach (port_pkt[h]) if (port_pkt[h].active) fail("packet left unfinished");
     if (cts_drop_seen != cts_drop_expect)

@@ -2,6 +2,7 @@ rtl/pkg/ck_pkg.sv
 rtl/common/ck_ram_1rw.sv
 rtl/common/ck_fifo.sv
 rtl/common/ck_rr_arb.sv
+rtl/common/ck_clock_gate.sv
 rtl/router/ck_credit.sv
 rtl/ni/ck_inject_pkg.sv
 rtl/ni/ck_inject_cmdq.sv

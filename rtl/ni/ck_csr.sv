@@ -22,6 +22,7 @@ module ck_csr
     output ck_rconn_t       [CFG.recv_conns-1:0] rconn,
     output logic                                 rconn_reset,
     output logic            [        CONN_W-1:0] rconn_reset_idx,
+    output logic                                 cfg_written,      // first cycle of a new value
     // EVENTS
     input  ck_link_evt_t    [     NUM_LINKS-1:0] link_evt,
     input  ck_router_evt_t  [     NUM_PORTS-1:0] router_evt,
@@ -364,14 +365,16 @@ module ck_csr
   assign link_enable           = link_enable_q;
   assign pwr_cfg.idle          = pwr_idle_q;
 
-  // CONNECTION RESETS
+  // CONNECTION RESETS AND WRITE PULSE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sconn_reset     <= 1'b0;
       sconn_reset_idx <= '0;
       rconn_reset     <= 1'b0;
       rconn_reset_idx <= '0;
+      cfg_written     <= 1'b0;
     end else begin
+      cfg_written <= any_write;
       sconn_reset <= sel_sconn_reset && write_strb[0];
       rconn_reset <= sel_rconn_reset && write_strb[0];
       if (sel_sconn_reset && write_strb[0]) sconn_reset_idx <= wdata[CONN_W-1:0];
@@ -460,6 +463,31 @@ module ck_csr
     end
   end
 
+  // EVENT REGISTERS
+  // Every event is registered on entry, because the router's events follow its switch grants
+  // late in the cycle. Counters and IRQ_STATUS therefore take an event one cycle after it.
+  ck_link_evt_t   [NUM_LINKS-1:0] link_evt_q;
+  ck_router_evt_t [NUM_PORTS-1:0] router_evt_q;
+  ck_inject_evt_t                 inject_evt_q;
+  ck_eject_evt_t                  eject_evt_q;
+  ck_pwr_evt_t    [NUM_PORTS-1:0] pwr_evt_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_evt_q   <= '0;
+      router_evt_q <= '0;
+      inject_evt_q <= '0;
+      eject_evt_q  <= '0;
+      pwr_evt_q    <= '0;
+    end else begin
+      link_evt_q   <= link_evt;
+      router_evt_q <= router_evt;
+      inject_evt_q <= inject_evt;
+      eject_evt_q  <= eject_evt;
+      pwr_evt_q    <= pwr_evt;
+    end
+  end
+
   // EVENTS
   logic [NUM_LINKS-1:0][LINK_CNTS-1:0] link_pulse;
   logic [NUM_PORTS-1:0][PORT_CNTS-1:0] port_pulse;
@@ -470,63 +498,63 @@ module ck_csr
   always_comb begin
     for (int link = 0; link < NUM_LINKS; link++) begin
       link_pulse[link] = {
-        link_evt[link].flit_tx,
-        link_evt[link].lost_packet,
-        link_evt[link].partner_reset,
-        link_evt[link].lost_word,
-        link_evt[link].retrain,
-        link_evt[link].replay,
-        link_evt[link].seq_error,
-        link_evt[link].crc_error
+        link_evt_q[link].flit_tx,
+        link_evt_q[link].lost_packet,
+        link_evt_q[link].partner_reset,
+        link_evt_q[link].lost_word,
+        link_evt_q[link].retrain,
+        link_evt_q[link].replay,
+        link_evt_q[link].seq_error,
+        link_evt_q[link].crc_error
       };
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_pulse[port] = {
-        router_evt[port].stall, router_evt[port].escape_entry, router_evt[port].flit_out
+        router_evt_q[port].stall, router_evt_q[port].escape_entry, router_evt_q[port].flit_out
       };
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      pwr_pulse[port] = {pwr_evt[port].wake_error, pwr_evt[port].wake, pwr_evt[port].entry};
+      pwr_pulse[port] = {pwr_evt_q[port].wake_error, pwr_evt_q[port].wake, pwr_evt_q[port].entry};
     end
     ni_count_inc = '0;
-    ni_count_inc[0] = {1'b0, inject_evt.cmd_error};
-    ni_count_inc[1] = {1'b0, inject_evt.pkt_injected};
-    ni_count_inc[2] = {1'b0, inject_evt.read_error};
-    ni_count_inc[3] = {1'b0, inject_evt.timeout};
-    ni_count_inc[4] = eject_evt.pkt_ejected;
-    ni_count_inc[5] = {1'b0, eject_evt.drop_pkt};
-    ni_count_inc[6] = {1'b0, eject_evt.nack_sent};
-    ni_count_inc[7] = {1'b0, eject_evt.write_error};
-    ni_count_inc[8] = {1'b0, eject_evt.seq_gap};
-    ni_count_inc[9] = {1'b0, eject_evt.timeout};
-    ni_count_inc[10] = {1'b0, eject_evt.rts_received};
-    ni_count_inc[11] = {1'b0, eject_evt.data_drop};
-    ni_count_inc[12] = {1'b0, inject_evt.cts_drop};
+    ni_count_inc[0] = {1'b0, inject_evt_q.cmd_error};
+    ni_count_inc[1] = {1'b0, inject_evt_q.pkt_injected};
+    ni_count_inc[2] = {1'b0, inject_evt_q.read_error};
+    ni_count_inc[3] = {1'b0, inject_evt_q.timeout};
+    ni_count_inc[4] = eject_evt_q.pkt_ejected;
+    ni_count_inc[5] = {1'b0, eject_evt_q.drop_pkt};
+    ni_count_inc[6] = {1'b0, eject_evt_q.nack_sent};
+    ni_count_inc[7] = {1'b0, eject_evt_q.write_error};
+    ni_count_inc[8] = {1'b0, eject_evt_q.seq_gap};
+    ni_count_inc[9] = {1'b0, eject_evt_q.timeout};
+    ni_count_inc[10] = {1'b0, eject_evt_q.rts_received};
+    ni_count_inc[11] = {1'b0, eject_evt_q.data_drop};
+    ni_count_inc[12] = {1'b0, inject_evt_q.cts_drop};
 
     irq_pulse = '0;
     for (int link = 0; link < NUM_LINKS; link++) begin
-      irq_pulse[IRQ_PARTNER_RESET] |= link_evt[link].partner_reset;
-      irq_pulse[IRQ_LOST_PACKET] |= link_evt[link].lost_packet;
-      irq_pulse[IRQ_RETRAIN] |= link_evt[link].retrain;
-      irq_pulse[IRQ_LOST_WORD] |= link_evt[link].lost_word;
+      irq_pulse[IRQ_PARTNER_RESET] |= link_evt_q[link].partner_reset;
+      irq_pulse[IRQ_LOST_PACKET] |= link_evt_q[link].lost_packet;
+      irq_pulse[IRQ_RETRAIN] |= link_evt_q[link].retrain;
+      irq_pulse[IRQ_LOST_WORD] |= link_evt_q[link].lost_word;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      irq_pulse[IRQ_WAKE_ERROR] |= pwr_evt[port].wake_error;
+      irq_pulse[IRQ_WAKE_ERROR] |= pwr_evt_q[port].wake_error;
     end
-    irq_pulse[IRQ_CMD_ERROR]   = inject_evt.cmd_error;
-    irq_pulse[IRQ_READ_ERROR]  = inject_evt.read_error;
-    irq_pulse[IRQ_TX_TIMEOUT]  = inject_evt.timeout;
-    irq_pulse[IRQ_DROP_PKT]    = eject_evt.drop_pkt || inject_evt.cts_drop;
-    irq_pulse[IRQ_NACK_SENT]   = eject_evt.nack_sent;
-    irq_pulse[IRQ_WRITE_ERROR] = eject_evt.write_error;
-    irq_pulse[IRQ_SEQ_GAP]     = eject_evt.seq_gap;
-    irq_pulse[IRQ_RX_TIMEOUT]  = eject_evt.timeout;
+    irq_pulse[IRQ_CMD_ERROR]   = inject_evt_q.cmd_error;
+    irq_pulse[IRQ_READ_ERROR]  = inject_evt_q.read_error;
+    irq_pulse[IRQ_TX_TIMEOUT]  = inject_evt_q.timeout;
+    irq_pulse[IRQ_DROP_PKT]    = eject_evt_q.drop_pkt || inject_evt_q.cts_drop;
+    irq_pulse[IRQ_NACK_SENT]   = eject_evt_q.nack_sent;
+    irq_pulse[IRQ_WRITE_ERROR] = eject_evt_q.write_error;
+    irq_pulse[IRQ_SEQ_GAP]     = eject_evt_q.seq_gap;
+    irq_pulse[IRQ_RX_TIMEOUT]  = eject_evt_q.timeout;
   end
 
   assign link_cnt_clk_en = link_pulse != '0 || (link_cnt_hit && any_write);
   assign port_cnt_clk_en = port_pulse != '0 || (port_cnt_hit && any_write);
-  assign ni_cnt_clk_en = ni_count_inc != '0 || (ni_cnt_hit && any_write);
-  assign pwr_cnt_clk_en = pwr_pulse != '0 || (pwr_cnt_hit && any_write);
+  assign ni_cnt_clk_en   = ni_count_inc != '0 || (ni_cnt_hit && any_write);
+  assign pwr_cnt_clk_en  = pwr_pulse != '0 || (pwr_cnt_hit && any_write);
 
   // INTERRUPT
   // A source event in the cycle of a clearing write keeps its bit set.

@@ -254,8 +254,12 @@ module ck_eject
   end
 
   // IDLE
-  // Packets offered on ej_valid and send completions offered on scpl_valid are not included.
-  assign idle = rx_idle && msg_idle && wr_idle && cpl_count == '0 && drop_pending_q == '0;
+  // Packets offered on ej_valid, send completions offered on scpl_valid and a connection reset
+  // request are not included, so a clock gate must also wake on them. Credit returns and event
+  // pulses are registered and keep idle low until they clear, because a clock stopped on one
+  // would repeat it every cycle.
+  assign idle = rx_idle && msg_idle && wr_idle && cpl_count == '0 && drop_pending_q == '0
+      && ej_credit == '0 && evt == '0;
 
   // The node coordinates are not needed, because the router ejects only packets for this node.
   logic unused_inputs;
@@ -273,6 +277,10 @@ module ck_eject
   assert property (@(posedge clk) disable iff (!rst_n) scpl_valid && !scpl_ready |=> scpl_valid);
   a_drop_pending :
   assert property (@(posedge clk) disable iff (!rst_n) drop_pending_q < 3'd6);
+  // Without a wake term the unit stays idle, so a gated clock may stay off.
+  a_idle_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle && ej_valid == '0 && !scpl_valid && !rconn_reset && !axi_rsp.b_valid |=> idle);
 `endif
 
 endmodule

@@ -344,13 +344,18 @@ module ck_eject_wr
       w_beats <= 0;
     end else begin
       if (aw_fire) burst_lens.push_back(32'(axi_req.aw.len) + 1);
+      // Immediate assertions, so the testbench's assertion control covers them at start-up
       if (w_fire) begin
+        a_w_after_aw :
+        assert (burst_lens.size() != 0)
+        else $error("ck_eject_wr: W beat without a write address");
+
         if (burst_lens.size() == 0) begin
-          $error("ck_eject_wr: W beat without a write address");
+          w_beats <= 0;
         end else if (w_out.last) begin
-          if (w_beats + 1 != burst_lens[0]) begin
-            $error("ck_eject_wr: burst of %0d beats for AWLEN+1 %0d", w_beats + 1, burst_lens[0]);
-          end
+          a_burst_beats :
+          assert (w_beats + 1 == burst_lens[0])
+          else $error("ck_eject_wr: burst of %0d beats for AWLEN+1 %0d", w_beats + 1, burst_lens[0]);
           void'(burst_lens.pop_front());
           w_beats <= 0;
         end else begin

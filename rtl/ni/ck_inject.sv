@@ -101,18 +101,18 @@ module ck_inject
   assign issue_fire = issue_valid && issue_ready;
 
   // CONNECTIONS AND COMPLETIONS
-  logic                 sent_valid;
-  logic [   XFER_W-1:0] sent_entry;
-  logic                 read_err_valid;
-  logic [   XFER_W-1:0] read_err_entry;
-  logic                 rts_sent_valid;
-  logic [   XFER_W-1:0] rts_sent_entry;
-  logic                 cts_valid;
-  logic [   XFER_W-1:0] cts_entry;
-  logic [TRACKER_W-1:0] cts_tracker;
-  logic                 cut_valid;
-  logic                 payload_done;
-  logic                 msg_idle;
+  logic                        sent_valid;
+  logic [          XFER_W-1:0] sent_entry;
+  logic                        read_err_valid;
+  logic [          XFER_W-1:0] read_err_entry;
+  logic                        rts_sent_valid;
+  logic [          XFER_W-1:0] rts_sent_entry;
+  logic                        cts_valid;
+  logic [          XFER_W-1:0] cts_entry;
+  logic [       TRACKER_W-1:0] cts_tracker;
+  logic                        cut_valid;
+  logic                        payload_done;
+  logic                        msg_idle;
 
   logic [CFG.xfer_entries-1:0] xfer_stop;
   logic [CFG.xfer_entries-1:0] xfer_active;
@@ -351,14 +351,32 @@ module ck_inject
 
   // IDLE
   // Built from registers only. Inputs that bring work (a command, a response to send or one
-  // received, a connection reset) must reach a running clock whatever idle says.
-  assign idle = cmdq_idle && msg_idle && xfer_idle && fetch_idle && send_idle
+  // received, a connection reset) must reach a running clock whatever idle says. Idle stays low
+  // until the first edge after reset, which opens the command port and the read data channel.
+  logic started;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started <= 1'b0;
+    else started <= 1'b1;
+  end
+
+  assign idle = started && cmdq_idle && msg_idle && xfer_idle && fetch_idle && send_idle
       && 32'(stage_free) == STAGE_SLOTS && credit_home == '1;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_write_channel :
   assert property (@(posedge clk) disable iff (!rst_n) !axi_req.aw_valid && !axi_req.w_valid);
+
+  // Idle ends only on one of these inputs. A connection reset changes the numbering without
+  // ending idle, which is why it must open a clock gate as well.
+  a_idle_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle && !cmd_req.valid && !resp_valid && !rx_resp_valid && !sconn_reset |=> idle);
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle |-> inj_valid == '0 && !axi_req.ar_valid && !scpl_valid && !evt.pkt_injected
+        && !evt.timeout && !evt.cts_drop && !evt.read_error);
 `endif
 
 endmodule

@@ -39,59 +39,60 @@ module ck_icn
   );
 
   // CONFIGURATION
-  ck_route_cfg_t                                                       route_cfg;
-  ck_ni_cfg_t                                                          ni_cfg;
-  logic            [     NUM_LINKS-1:0]                                link_enable;
-  ck_link_status_t [     NUM_LINKS-1:0]                                link_status;
-  ck_sconn_t       [CFG.send_conns-1:0]                                sconn;
-  ck_rconn_t       [CFG.recv_conns-1:0]                                rconn;
-  logic                                                                sconn_reset;
-  logic            [        CONN_W-1:0]                                sconn_reset_idx;
-  logic                                                                rconn_reset;
-  logic            [        CONN_W-1:0]                                rconn_reset_idx;
-  ck_link_evt_t    [     NUM_LINKS-1:0]                                link_evt;
-  ck_router_evt_t  [     NUM_PORTS-1:0]                                router_evt;
-  ck_inject_evt_t                                                      inject_evt;
-  ck_eject_evt_t                                                       eject_evt;
+  ck_route_cfg_t                                                        route_cfg;
+  ck_ni_cfg_t                                                           ni_cfg;
+  logic             [     NUM_LINKS-1:0]                                link_enable;
+  ck_link_status_t  [     NUM_LINKS-1:0]                                link_status;
+  ck_sconn_t        [CFG.send_conns-1:0]                                sconn;
+  ck_rconn_t        [CFG.recv_conns-1:0]                                rconn;
+  logic                                                                 sconn_reset;
+  logic             [        CONN_W-1:0]                                sconn_reset_idx;
+  logic                                                                 rconn_reset;
+  logic             [        CONN_W-1:0]                                rconn_reset_idx;
+  logic                                                                 cfg_written;
+  ck_link_evt_t     [     NUM_LINKS-1:0]                                link_evt;
+  ck_router_evt_t   [     NUM_PORTS-1:0]                                router_evt;
+  ck_inject_evt_t                                                       inject_evt;
+  ck_eject_evt_t                                                        eject_evt;
 
   // POWER
-  ck_pwr_cfg_t                                                         pwr_cfg;
-  ck_pwr_state_e   [     NUM_PORTS-1:0]                                pwr_state;
-  ck_pwr_evt_t     [     NUM_PORTS-1:0]                                pwr_evt;
-  ck_link_pwr_t    [     NUM_LINKS-1:0]                                link_pwr;
-  ck_link_pwr_ctl_t[     NUM_LINKS-1:0]                                link_pwr_ctl;
-  logic            [     NUM_PORTS-1:0]                                port_clk_en;
-  logic                                                                alloc_clk_en;
-  logic            [     NUM_PORTS-1:0]                                out_demand;
-  logic            [     NUM_PORTS-1:0]                                in_empty;
-  logic                                                                inject_idle;
-  logic                                                                eject_idle;
+  ck_pwr_cfg_t                                                          pwr_cfg;
+  ck_pwr_state_e    [     NUM_PORTS-1:0]                                pwr_state;
+  ck_pwr_evt_t      [     NUM_PORTS-1:0]                                pwr_evt;
+  ck_link_pwr_t     [     NUM_LINKS-1:0]                                link_pwr;
+  ck_link_pwr_ctl_t [     NUM_LINKS-1:0]                                link_pwr_ctl;
+  logic             [     NUM_PORTS-1:0]                                port_clk_en;
+  logic                                                                 alloc_clk_en;
+  logic             [     NUM_PORTS-1:0]                                out_demand;
+  logic             [     NUM_PORTS-1:0]                                in_empty;
+  logic                                                                 inject_idle;
+  logic                                                                 eject_idle;
 
   // ROUTER PORTS
-  logic            [     NUM_PORTS-1:0]                                in_valid;
-  ck_flit_t        [     NUM_PORTS-1:0]                                in_flit;
-  logic            [     NUM_PORTS-1:0]                                in_free_valid;
-  ck_vc_t          [     NUM_PORTS-1:0]                                in_free_vc;
-  logic            [     NUM_PORTS-1:0][NUM_VCS-1:0][       OCC_W-1:0] in_occupancy;
-  logic            [     NUM_PORTS-1:0]                                out_valid;
-  ck_flit_t        [     NUM_PORTS-1:0]                                out_flit;
-  logic            [     NUM_PORTS-1:0]                                out_ready;
-  logic            [     NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] out_credit;
-  logic            [     NUM_PORTS-1:0]                                out_restart;
-  logic            [     NUM_PORTS-1:0]                                out_load;
-  logic            [     NUM_PORTS-1:0][NUM_VCS-1:0][       OCC_W-1:0] out_load_count;
+  logic             [     NUM_PORTS-1:0]                                in_valid;
+  ck_flit_t         [     NUM_PORTS-1:0]                                in_flit;
+  logic             [     NUM_PORTS-1:0]                                in_free_valid;
+  ck_vc_t           [     NUM_PORTS-1:0]                                in_free_vc;
+  logic             [     NUM_PORTS-1:0][NUM_VCS-1:0][       OCC_W-1:0] in_occupancy;
+  logic             [     NUM_PORTS-1:0]                                out_valid;
+  ck_flit_t         [     NUM_PORTS-1:0]                                out_flit;
+  logic             [     NUM_PORTS-1:0]                                out_ready;
+  logic             [     NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] out_credit;
+  logic             [     NUM_PORTS-1:0]                                out_restart;
+  logic             [     NUM_PORTS-1:0]                                out_load;
+  logic             [     NUM_PORTS-1:0][NUM_VCS-1:0][       OCC_W-1:0] out_load_count;
 
   // NETWORK INTERFACE
-  axi_req_t                                                            axi_req_inject;
-  axi_req_t                                                            axi_req_eject;
-  logic                                                                resp_valid;
-  logic                                                                resp_ready;
-  ck_resp_t                                                            resp;
-  logic                                                                rx_resp_valid;
-  ck_resp_t                                                            rx_resp;
-  logic                                                                scpl_valid;
-  logic                                                                scpl_ready;
-  ck_cpl_t                                                             scpl;
+  axi_req_t                                                             axi_req_inject;
+  axi_req_t                                                             axi_req_eject;
+  logic                                                                 resp_valid;
+  logic                                                                 resp_ready;
+  ck_resp_t                                                             resp;
+  logic                                                                 rx_resp_valid;
+  ck_resp_t                                                             rx_resp;
+  logic                                                                 scpl_valid;
+  logic                                                                 scpl_ready;
+  ck_cpl_t                                                              scpl;
 
   // REGISTERS
   ck_csr #(
@@ -113,6 +114,7 @@ module ck_icn
       .rconn          (rconn),
       .rconn_reset    (rconn_reset),
       .rconn_reset_idx(rconn_reset_idx),
+      .cfg_written    (cfg_written),
       .link_evt       (link_evt),
       .router_evt     (router_evt),
       .inject_evt     (inject_evt),
@@ -202,6 +204,43 @@ module ck_icn
       .evt           (router_evt)
   );
 
+  // INTERFACE CLOCK GATES
+  // Each unit runs while it is not idle and in every cycle in which an input brings it work, so
+  // the first cycle of a command, flit, credit, response, reset or register write is clocked.
+  logic ni_started_q;
+  logic inject_clk_en;
+  logic eject_clk_en;
+  logic inject_clk;
+  logic eject_clk;
+
+  // Both clocks also run during reset and in the first cycle after it. Otherwise an assertion
+  // attempt started before a reset would end at the first edge after it.
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) ni_started_q <= 1'b0;
+    else ni_started_q <= 1'b1;
+  end
+
+  assign inject_clk_en = !inject_idle || !ni_started_q || cmd_req.valid || axi_rsp.r_valid
+      || in_free_valid[PORT_H1:PORT_H0] != '0 || resp_valid || rx_resp_valid || sconn_reset
+      || cfg_written;
+
+  assign eject_clk_en = !eject_idle || !ni_started_q || out_valid[PORT_H1:PORT_H0] != '0
+      || axi_rsp.b_valid || scpl_valid || rconn_reset || cfg_written;
+
+  ck_clock_gate u_inject_gate (
+      .clk        (clk),
+      .enable     (inject_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (inject_clk)
+  );
+
+  ck_clock_gate u_eject_gate (
+      .clk        (clk),
+      .enable     (eject_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (eject_clk)
+  );
+
   // INJECTION
   ck_inject #(
       .CFG      (CFG),
@@ -210,7 +249,7 @@ module ck_icn
       .cmd_req_t(cmd_req_t),
       .cmd_rsp_t(cmd_rsp_t)
   ) u_inject (
-      .clk            (clk),
+      .clk            (inject_clk),
       .rst_n          (rst_n_sync),
       .route_cfg      (route_cfg),
       .ni_cfg         (ni_cfg),
@@ -245,7 +284,7 @@ module ck_icn
       .cpl_req_t(cpl_req_t),
       .cpl_rsp_t(cpl_rsp_t)
   ) u_eject (
-      .clk            (clk),
+      .clk            (eject_clk),
       .rst_n          (rst_n_sync),
       .route_cfg      (route_cfg),
       .ni_cfg         (ni_cfg),
@@ -280,5 +319,19 @@ module ck_icn
     axi_req.ar_valid = axi_req_inject.ar_valid;
     axi_req.r_ready  = axi_req_inject.r_ready;
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // A gated unit holds its outputs, so an idle unit must drive no pulse or valid.
+  a_inject_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+    inject_idle && !cmd_req.valid |-> inject_evt == '0 && in_valid[PORT_H1:PORT_H0] == '0
+        && !scpl_valid && !axi_req_inject.ar_valid);
+  a_eject_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+    eject_idle |-> eject_evt == '0 && out_credit[PORT_H1:PORT_H0] == '0 && !resp_valid
+        && !rx_resp_valid && !cpl_req.valid && !axi_req_eject.aw_valid
+        && !axi_req_eject.w_valid);
+`endif
 
 endmodule
