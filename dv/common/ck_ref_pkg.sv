@@ -70,6 +70,7 @@ package ck_ref_pkg;
     longint unsigned accept_cycle;
     int seq;
     bit free;  // caught by a reset, any single outcome accepted
+    bit source_reset;  // its own node was reset after the command was queued, never issued
     bit nack_ok;  // the receiver may refuse it
     bit poisoned;  // a source beat is read with an error
     bit send_done;
@@ -186,9 +187,12 @@ package ck_ref_pkg;
     // Progress, delivery and throughput
     int unsigned finished_count;
     ck_ref_msg open_msgs[int unsigned];  // accepted and not finished, by id
+    ck_ref_msg unsent[int unsigned];  // accepted, no send completion yet, by id
+    bit node_down[REF_MAX_NODES];  // reset and not yet back, packets sent to it are lost
     longint unsigned last_progress;
     bit measuring;
-    longint unsigned delivered_flits[NUM_CLASSES];
+    longint unsigned delivered_flits[NUM_CLASSES];  // flits crossing their last link while measuring
+    int last_hop_class;  // class of the header just seen if it crossed its last link, else -1
     longint unsigned delivered_packets;
     int unsigned pair_sent[string];
     int unsigned pair_seen[string];
@@ -212,6 +216,7 @@ package ck_ref_pkg;
         end
         node_adaptive[n]  = 0;
         node_eager_max[n] = 4096;
+        node_down[n] = 0;
       end
     endfunction
 
@@ -299,6 +304,10 @@ package ck_ref_pkg;
         ck_ref_msg m;
         m = messages[k];
         if (m.src != node && m.dst != node) continue;
+        if (m.src == node && !m.send_done) begin
+          m.source_reset = 1;
+          if (unsent.exists(m.id)) unsent.delete(m.id);
+        end
         if (m.bad && m.send_done) continue;
         if (m.send_done && (m.recv_done || m.send_status == ST_NACK)) continue;
         m.free = 1;
@@ -309,6 +318,16 @@ package ck_ref_pkg;
         sconn_dst[node][c] = -1;
         rconn_src[node][c] = -1;
       end
+    endfunction
+
+    // From a node's reset until its links are up again, a packet sent towards it on a link can be
+    // lost with the rest of the survivor's replay buffer, whatever its destination.
+    function void node_gone(input int unsigned node);
+      node_down[node] = 1;
+    endfunction
+
+    function void node_back(input int unsigned node);
+      node_down[node] = 0;
     endfunction
 
     // Source bytes [low, high) of a node are read with an error response.
@@ -403,7 +422,9 @@ package ck_ref_pkg;
       m.accept_cycle = cycle;
       open_msgs[m.id] = m;
       last_progress = cycle;
-      if (m.bad || m.free) return;
+      if (m.source_reset) return;
+      unsent[m.id] = m;
+      if (m.bad) return;
       m.rendezvous = node_adaptive[node] && m.length() > int'(node_eager_max[node]);
       m.seq = int'(next_seq[node][m.sconn]);
       next_seq[node][m.sconn] = (next_seq[node][m.sconn] + 1) % (1 << MSG_SEQ_W);
@@ -476,6 +497,7 @@ package ck_ref_pkg;
         m.send_done   = 1;
         m.send_status = cpl.status;
         m.send_cycle  = cycle;
+        if (unsent.exists(m.id)) unsent.delete(m.id);
         if (!m.accepted) fail($sformatf("send completion of %s before acceptance", m.name()));
         if (int'(cpl.conn) != int'(m.desc.conn)) begin
           fail($sformatf("send completion of %s names conn %0d", m.name(), cpl.conn));
@@ -633,6 +655,7 @@ package ck_ref_pkg;
       hdr = flit.hdr;
       ptype = hdr.route.ptype;
       packet = -1;
+      last_hop_class = -1;
       where = $sformatf("node %0d port %0d cycle %0d", node, port, cycle);
       if (poisoned) fail($sformatf("%s: poisoned header", where));
       dst = node_of(hdr.route.dst);
@@ -740,11 +763,16 @@ package ck_ref_pkg;
 
       // Delivery at the next node
       next = node_of(ck_ref_neighbour(node_cfg[node], node_cfg[node].here, int'(port)));
+      if (next >= 0 && node_down[next] && !m.free) begin
+        m.free = 1;
+        note_progress(m);
+      end
       if (next == dst) begin
         m.delivered[slot]++;
         last_progress = cycle;
         delivered_packets++;
-        if (measuring) delivered_flits[int'(response)] += longint'(hdr.route.len) + 1;
+        last_hop_class = int'(response);
+        if (measuring) delivered_flits[int'(response)]++;
         if (m.delivered[slot] > 1 && !m.free)
           fail($sformatf("%s: %s packet slot %0d delivered twice", where, m.name(), slot));
         if (!adaptive && m.order[slot] >= 0) begin
@@ -1100,6 +1128,7 @@ package ck_ref_pkg;
     int                    remaining;
     int                    beat;
     int                    packet;
+    int                    last_hop_class;  // of the packet being sent, -1 when not its last link
     ck_ref_msg             msg;
     bit                    was_header[256];
     longint unsigned       sequenced_words;
@@ -1226,6 +1255,7 @@ package ck_ref_pkg;
         headers++;
         take_credits(header.link);
         msg = model.on_header(node, port, header, poisoned, cycle, packet);
+        last_hop_class = model.last_hop_class;
         if (esc != null && ck_ref_vc_kind(header.link.vc) == KIND_E)
           esc.sent(node * NUM_LINKS + port, ck_ref_vc_class(header.link.vc));
         remaining = int'(header.hdr.route.len);
@@ -1233,6 +1263,7 @@ package ck_ref_pkg;
         in_packet = remaining != 0;
       end else begin
         if (msg != null) model.on_payload(msg, packet, beat, word.data, poisoned, node, port, cycle);
+        if (model.measuring && last_hop_class >= 0) model.delivered_flits[last_hop_class]++;
         beat++;
         remaining--;
         in_packet = remaining != 0;

@@ -26,6 +26,12 @@ module ck_torus_node
   longint unsigned cpl_count;
   bit              ready;  // node index and host settings applied
 
+  // Host port activity for the load report
+  longint unsigned cmd_stall_cycles;  // command shown and not taken
+  longint unsigned cmd_empty_cycles;  // no command shown
+  longint unsigned sends_open;  // accepted commands without a send completion
+  longint unsigned sends_open_sum;  // summed once a cycle
+
   // DESIGN
   ck_torus_dut u_dut (
       .clk    (clk),
@@ -177,12 +183,16 @@ module ck_torus_node
         apply_settings();
         ready <= 1'b1;
       end
-      while (u_cmd.pop_accepted(desc, when)) env.model.on_accept(node_index, desc, when);
+      while (u_cmd.pop_accepted(desc, when)) begin
+        env.model.on_accept(node_index, desc, when);
+        sends_open++;
+      end
       while (u_cmd.pop_completion(cpl, when)) begin
         ck_ref_msg m;
         cpl_count++;
         env.model.now = cycle;
         m = env.model.on_completion(node_index, cpl, when);
+        if (!cpl.recv && sends_open != 0) sends_open--;
         if (m != null) begin
           if (cpl.recv && cpl.status != ST_SEQ_GAP) check_received(m);
           if (!cpl.recv && !m.bad && m.src == node_index && env.outstanding[m.src][m.sconn] != 0)
@@ -207,6 +217,9 @@ module ck_torus_node
         env.commands[node_index].delete();
         env.flush[node_index] = 0;
       end
+      if (cmd_req.valid !== 1'b1) cmd_empty_cycles++;
+      else if (cmd_rsp.ready !== 1'b1) cmd_stall_cycles++;
+      sends_open_sum += sends_open;
       u_cmd.hold_ready_low = env.hold_cpl[node_index];
       u_mem.hold_writes = env.hold_writes[node_index];
       if (rst_n && ready) env.generate_traffic(node_index, u_cmd.waiting.size());
@@ -219,6 +232,10 @@ module ck_torus_node
     cycle = 0;
     errors = 0;
     ready = 1'b0;
+    cmd_stall_cycles = 0;
+    cmd_empty_cycles = 0;
+    sends_open = 0;
+    sends_open_sum = 0;
     forever begin
       @(posedge clk);
       while (env != null && env.apb_ops[node_index].size() != 0) run_access();

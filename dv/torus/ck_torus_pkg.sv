@@ -23,11 +23,15 @@ package ck_torus_pkg;
   localparam logic [15:0] REG_IRQ_ENABLE = 16'h028;
   localparam logic [15:0] REG_SCONN_RESET = 16'h030;
   localparam logic [15:0] REG_RCONN_RESET = 16'h034;
+  localparam logic [15:0] REG_PWR_IDLE = 16'h040;
+  localparam logic [15:0] REG_PWR_STATUS = 16'h044;
   localparam logic [15:0] REG_SCONN_DST = 16'h100;
   localparam logic [15:0] REG_SCONN_CFG = 16'h104;
   localparam logic [15:0] REG_RCONN_SRC = 16'h300;
   localparam logic [15:0] REG_RCONN_CFG = 16'h304;
+  localparam logic [15:0] REG_PORT_CNT = 16'hA00;
   localparam logic [15:0] REG_NI_CNT = 16'hB00;
+  localparam logic [15:0] REG_PWR_CNT = 16'hC00;
   localparam logic [31:0] ID_VALUE = 32'h434B_0100;
   localparam int unsigned NI_DROP_PKT = 5;
   localparam int unsigned NI_NACK_SENT = 6;
@@ -92,6 +96,7 @@ package ck_torus_pkg;
     int unsigned max_bytes = 8192;
     int unsigned eager_max = 4096;
     int unsigned load_pct = 100;
+    int unsigned pwr_idle = 0;  // PWR_IDLE of every node
     int unsigned sent[MAX_NODES];
     int unsigned outstanding[MAX_NODES][REF_CONNS];
     int next_dest[MAX_NODES];
@@ -251,6 +256,8 @@ package ck_torus_pkg;
       apb_write(n, REG_EAGER_MAX, 32'(eager_max));
       apb_write(n, REG_MSG_TIMEOUT, 32'(timeout));
       apb_write(n, REG_IRQ_ENABLE, 32'hFFF);
+      apb_write(n, REG_PWR_IDLE, 32'(pwr_idle));
+      void'(apb(n, 0, REG_PWR_IDLE, 32'(pwr_idle), 32'hFFFF));
       model.set_node(n, rc);
       model.set_mode(n, adaptive, eager_max);
       program_conns(n);
@@ -411,7 +418,9 @@ package ck_torus_pkg;
         return;
       end
       conn = conn_of(next_dest[n], $urandom_range(conns_per_pair - 1, 0));
-      if (outstanding[n][conn] >= window) return;
+      // Under load the block's queues hold a command until its window has room, so the node
+      // always has a command ready, as in the throughput measurement.
+      if (traffic != TRAFFIC_LOAD && outstanding[n][conn] >= window) return;
       cost = 100 * 8 * ((next_bytes[n] + 255) / 256);
       if (traffic == TRAFFIC_LOAD && load_pct < 100) begin
         if (tokens[n] < cost) return;

@@ -64,6 +64,7 @@ module ck_torus_tb;
   logic [5:0] links_used;
   int unsigned node_errors[NODES];
   int unsigned host_errors[NODES];
+  longint unsigned host_activity[NODES][5];  // read beats, write beats, command stalls, no command, open sends summed
   longint unsigned wall_start;
   bit memory_check;
   bit memory_checked[NODES];
@@ -94,26 +95,71 @@ module ck_torus_tb;
     end
   end
 
-  // Per message and for the whole machine. Expiry of either fails the test.
+  // Per message and for the whole machine, checked every 256 cycles. Expiry of either fails the
+  // test. A message that a reset allows to be lost must still get its send completion when
+  // MSG_TIMEOUT is set, unless its own node was reset.
   always @(posedge clk) begin
-    if (model != null && cycle[9:0] == '0 && cycle != 0) begin
+    if (model != null && cycle[7:0] == '0 && cycle != 0) begin
+      ck_ref_msg stuck;
+      stuck = null;
       foreach (model.open_msgs[id]) begin
-        ck_ref_msg m;
-        m = model.open_msgs[id];
-        if (!m.free && cycle - m.accept_cycle > msg_watchdog) begin
-          fail($sformatf("watchdog: %s unfinished %0d cycles after acceptance", m.name(),
-                         cycle - m.accept_cycle));
-          finish_test();
+        if (!model.open_msgs[id].free && cycle - model.open_msgs[id].accept_cycle > msg_watchdog) begin
+          stuck = model.open_msgs[id];
+          break;
         end
       end
-      if (env_h.created != model.finished_count && cycle - model.last_progress > progress_watchdog)
-      begin
-        fail($sformatf("watchdog: no packet delivered and no completion for %0d cycles, %0d messages open",
-                       cycle - model.last_progress, env_h.created - model.finished_count));
+      if (stuck == null && msg_timeout != 0) begin
+        foreach (model.unsent[id]) begin
+          if (cycle - model.unsent[id].accept_cycle > msg_watchdog) begin
+            stuck = model.unsent[id];
+            break;
+          end
+        end
+      end
+      if (stuck != null) begin
+        fail($sformatf("watchdog: %s unfinished %0d cycles after acceptance, %s", stuck.name(),
+                       cycle - stuck.accept_cycle, progress_of(stuck)));
+        finish_test();
+      end
+      if ((env_h.created != model.finished_count || model.unsent.size() != 0) &&
+          cycle - model.last_progress > progress_watchdog) begin
+        fail($sformatf("watchdog: no packet delivered and no completion for %0d cycles, %0d messages open, %0d without send completion",
+                       cycle - model.last_progress, env_h.created - model.finished_count,
+                       model.unsent.size()));
+        stuck = oldest_waiting();
+        if (stuck != null)
+          fail($sformatf("watchdog: oldest waiting is %s, accepted at cycle %0d, %s", stuck.name(),
+                         stuck.accept_cycle, progress_of(stuck)));
         finish_test();
       end
     end
   end
+
+  function automatic ck_ref_msg oldest_waiting();
+    ck_ref_msg oldest;
+    oldest = null;
+    foreach (model.unsent[id]) begin
+      if (oldest == null || model.unsent[id].accept_cycle < oldest.accept_cycle)
+        oldest = model.unsent[id];
+    end
+    foreach (model.open_msgs[id]) begin
+      if (oldest == null || model.open_msgs[id].accept_cycle < oldest.accept_cycle)
+        oldest = model.open_msgs[id];
+    end
+    return oldest;
+  endfunction
+
+  function automatic string progress_of(input ck_ref_msg m);
+    int unsigned seen;
+    if (!m.accepted) return "command not taken";
+    if (m.first_header_cycle == 0) return "no packet sent (not issued)";
+    seen = 0;
+    for (int k = 0; k < m.packets; k++) seen += m.packet_seen[k];
+    return $sformatf("first packet sent at cycle %0d, %0d of %0d payload packets seen, send %s, receive %s",
+                     m.first_header_cycle, seen, m.packets,
+                     m.send_done ? m.send_status.name() : "open",
+                     m.recv_done ? m.recv_status.name() : "open");
+  endfunction
 
   function automatic void fail(input string what);
     errors++;
@@ -190,11 +236,15 @@ module ck_torus_tb;
       end
       node_errors[n] = u_node.errors;
       host_errors[n] = u_node.u_mem.errors + u_node.u_apb.errors + u_node.u_cmd.errors;
+      host_activity[n] = '{u_node.u_mem.read_beats, u_node.u_mem.write_beats,
+                           u_node.cmd_stall_cycles, u_node.cmd_empty_cycles,
+                           u_node.sends_open_sum};
     end
 
     // Activity of one node for power, between a start cycle and a stop cycle
 `ifdef CK_TORUS_DUMP
     initial begin
+      wait (cycle != 0);
       if (dump_node == n && dump_file != "") begin
         wait (cycle >= dump_start);
         $dumpfile(dump_file);
@@ -297,7 +347,7 @@ module ck_torus_tb;
 
   function automatic bit all_up(input logic [31:0] status);
     for (int l = 0; l < NUM_LINKS; l++) begin
-      if (links_used[l] && status[3*l+:2] != 2'(LINK_UP)) return 0;
+      if (links_used[l] && status[3*l+:2] != 2'(LINK_UP) && status[3*l+:2] != 2'd3) return 0;
     end
     return 1;
   endfunction

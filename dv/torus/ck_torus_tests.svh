@@ -11,6 +11,9 @@ function automatic void configure();
   if ($value$plusargs("eager_max=%d", value)) env_h.eager_max = value;
   if (!$value$plusargs("messages=%d", env_h.messages_per_node)) env_h.messages_per_node = 20;
   if ($value$plusargs("load_pct=%d", value)) env_h.load_pct = value;
+  else if (test == "power") env_h.load_pct = 40;
+  if ($value$plusargs("pwr_idle=%d", value)) env_h.pwr_idle = value;
+  else if (test == "power") env_h.pwr_idle = 256;
   if ($test$plusargs("backpressure")) begin
     env_h.host_random   = 1;
     env_h.mem_ready_pct = 50;
@@ -19,15 +22,15 @@ function automatic void configure();
     env_h.cmd_valid_pct = 40;
     env_h.cpl_ready_pct = 30;
   end
-  $display("connections per pair %0d, window %0d, eager up to %0d bytes, messages up to %0d",
-           env_h.conns_per_pair, env_h.window, env_h.eager_max, env_h.max_bytes);
+  $display("connections per pair %0d, window %0d, eager up to %0d bytes, messages up to %0d, PWR_IDLE %0d",
+           env_h.conns_per_pair, env_h.window, env_h.eager_max, env_h.max_bytes, env_h.pwr_idle);
 endfunction
 
 task automatic run_test();
   case (test)
     "random": test_random();
     "load": test_load();
-    "power": test_load();
+    "power": test_power();
     "rdv_reorder": test_rdv_reorder();
     "eager_after_rdv": test_eager_after_rdv();
     "tracker_full": test_tracker_full();
@@ -65,19 +68,121 @@ function automatic real saturation_rate();
   return real'(bisection_channels()) * real'(N - 1) / (half * half);
 endfunction
 
+// Counters of every node at the start and end of a window: link flits per port from the
+// monitors, router port counters, and host port activity.
+typedef struct {
+  longint unsigned link_flits[NODES][NUM_LINKS];
+  logic [31:0] port[NODES][NUM_PORTS][3];  // flit_out, escape_entry, stall
+  longint unsigned host[NODES][5];
+  longint unsigned cycle;
+} ck_torus_sample_t;
+
+task automatic sample(output ck_torus_sample_t snap);
+  ck_torus_apb_op ops[NODES][NUM_PORTS][3];
+  for (int n = 0; n < N; n++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < 3; c++) ops[n][p][c] = env_h.apb(n, 0, REG_PORT_CNT + 16'(16 * p + 4 * c));
+    end
+  end
+  snap.cycle = cycle;
+  snap.host = host_activity;
+  for (int n = 0; n < N; n++) begin
+    for (int l = 0; l < NUM_LINKS; l++) snap.link_flits[n][l] = monitors[n*NUM_LINKS+l].flits;
+  end
+  for (int n = 0; n < N; n++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < 3; c++) begin
+        while (!ops[n][p][c].done) @(posedge clk);
+        snap.port[n][p][c] = ops[n][p][c].rdata;
+      end
+    end
+  end
+endtask
+
+// Where the load goes: link use per port, the host outputs, input stalls and the host side.
+function automatic void load_report(input ck_torus_sample_t first, input ck_torus_sample_t last);
+  string names[NUM_PORTS] = '{"X+", "X-", "Y+", "Y-", "Z+", "Z-", "H0", "H1"};
+  real cycles;
+  string line;
+  cycles = real'(last.cycle - first.cycle);
+  $display("per port, mean over nodes (max): link flits per cycle, router flit_out per cycle, input stall per cycle, escape entries");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    real link_sum;
+    real link_max;
+    real out_sum;
+    real out_max;
+    real stall_sum;
+    real stall_max;
+    longint unsigned escapes;
+    link_sum = 0.0;
+    link_max = 0.0;
+    out_sum = 0.0;
+    out_max = 0.0;
+    stall_sum = 0.0;
+    stall_max = 0.0;
+    escapes = 0;
+    for (int n = 0; n < N; n++) begin
+      real value;
+      if (p < NUM_LINKS) begin
+        value = real'(last.link_flits[n][p] - first.link_flits[n][p]) / cycles;
+        link_sum += value;
+        if (value > link_max) link_max = value;
+      end
+      value = real'(32'(last.port[n][p][0] - first.port[n][p][0])) / cycles;
+      out_sum += value;
+      if (value > out_max) out_max = value;
+      value = real'(32'(last.port[n][p][2] - first.port[n][p][2])) / cycles;
+      stall_sum += value;
+      if (value > stall_max) stall_max = value;
+      escapes += 32'(last.port[n][p][1] - first.port[n][p][1]);
+    end
+    if (p < NUM_LINKS && !links_used[p]) continue;
+    line = p < NUM_LINKS ? $sformatf("link %0.3f (%0.3f), ", link_sum / N, link_max) : "";
+    $display("  %s: %sflit_out %0.3f (%0.3f), stall %0.3f (%0.3f), escape entries %0d", names[p],
+             line, out_sum / N, out_max, stall_sum / N, stall_max, escapes);
+  end
+  begin
+    real values[5];
+    real lowest[5];
+    for (int k = 0; k < 5; k++) begin
+      values[k] = 0.0;
+      lowest[k] = 1.0e9;
+    end
+    for (int n = 0; n < N; n++) begin
+      for (int k = 0; k < 5; k++) begin
+        real value;
+        value = real'(last.host[n][k] - first.host[n][k]) / cycles;
+        values[k] += value;
+        if (value < lowest[k]) lowest[k] = value;
+      end
+    end
+    $display("host, mean over nodes (min): AXI read beats %0.3f (%0.3f), write beats %0.3f (%0.3f) per cycle",
+             values[0] / N, lowest[0], values[1] / N, lowest[1]);
+    $display("host, mean over nodes: command port stalled %0.1f %% and empty %0.1f %% of cycles, %0.1f messages issued or queued without send completion",
+             100.0 * values[2] / N, 100.0 * values[3] / N, values[4] / N);
+  end
+endfunction
+
 task automatic measure(input int unsigned cycles, output real share);
   real per_node;
   longint unsigned flits;
+  ck_torus_sample_t first;
+  ck_torus_sample_t last;
+  longint unsigned start;
+  sample(first);
+  start = cycle;
   model.delivered_flits = '{0, 0};
   model.measuring = 1;
   repeat (cycles) @(posedge clk);
   model.measuring = 0;
   flits = model.delivered_flits[0] + model.delivered_flits[1];
+  sample(last);
   per_node = real'(flits) / real'(cycles) / real'(N);
   share = bisection_channels() == 0 ? 0.0 : per_node / saturation_rate();
   $display("cycles %0d to %0d: %0d flits delivered (%0d request, %0d response), %0.3f flits per cycle per node, %0.1f %% of bisection capacity",
-           cycle - cycles, cycle, flits, model.delivered_flits[0], model.delivered_flits[1],
+           start, start + cycles, flits, model.delivered_flits[0], model.delivered_flits[1],
            per_node, 100.0 * share);
+  load_report(first, last);
 endtask
 
 task automatic test_load();
@@ -109,6 +214,56 @@ task automatic test_load();
   end
   env_h.traffic = TRAFFIC_OFF;
   wait_finished(max_cycles);
+endtask
+
+// POWER ACTIVITY
+// Uniform traffic at the offered share, or none, while the activity of one node is dumped. The
+// run ends with the dump and leaves the open messages unchecked, and no register is accessed
+// during the dump, so the activity is the traffic's alone. With PWR_IDLE set and no traffic,
+// every used port of the node must be in low power when the dump starts.
+task automatic test_power();
+  logic [31:0] state;
+  logic [31:0] entries[NUM_PORTS];
+  longint unsigned flits[NUM_LINKS];
+  longint unsigned reads;
+  longint unsigned start;
+  env_h.traffic = TRAFFIC_LOAD;
+  $display("offered load %0d %% of injection, PWR_IDLE %0d, dump of node %0d from cycle %0d for %0d cycles",
+           env_h.load_pct, env_h.pwr_idle, dump_node, dump_start, dump_cycles);
+  while (cycle + 200 < dump_start) @(posedge clk);
+  read_reg(dump_node, REG_PWR_STATUS, state);
+  for (int p = 0; p < NUM_PORTS; p++) read_reg(dump_node, REG_PWR_CNT + 16'(16 * p), entries[p]);
+  $display("cycle %0d: node %0d PWR_STATUS %h, lp_entry by port %0d %0d %0d %0d %0d %0d %0d %0d",
+           cycle, dump_node, state, entries[0], entries[1], entries[2], entries[3], entries[4],
+           entries[5], entries[6], entries[7]);
+  if (env_h.pwr_idle != 0 && env_h.load_pct == 0) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if ((p >= NUM_LINKS || links_used[p]) && state[4*p+:2] != 2'(PWR_LOW))
+        fail($sformatf("node %0d port %0d idle and not in low power before the dump", dump_node, p));
+    end
+  end
+  while (cycle < dump_start) @(posedge clk);
+
+  // Activity of the node during the dump
+  start = cycle;
+  for (int l = 0; l < NUM_LINKS; l++) flits[l] = monitors[dump_node*NUM_LINKS+l].flits;
+  reads = host_activity[dump_node][0];
+  model.delivered_flits = '{0, 0};
+  model.measuring = 1;
+  while (cycle < dump_start + dump_cycles) @(posedge clk);
+  model.measuring = 0;
+  $display("cycles %0d to %0d: %0.3f flits per cycle per node delivered, node %0d read %0.3f AXI beats per cycle",
+           start, cycle, real'(model.delivered_flits[0] + model.delivered_flits[1]) /
+           real'(cycle - start) / real'(N), dump_node,
+           real'(host_activity[dump_node][0] - reads) / real'(cycle - start));
+  for (int l = 0; l < NUM_LINKS; l++) begin
+    if (links_used[l])
+      $display("node %0d link %0d: %0.3f flits per cycle sent", dump_node, l,
+               real'(monitors[dump_node*NUM_LINKS+l].flits - flits[l]) / real'(cycle - start));
+  end
+  foreach (model.messages[k]) begin
+    if (!model.finished(model.messages[k])) model.messages[k].free = 1;
+  end
 endtask
 
 // RENDEZVOUS DIRECTED TESTS
@@ -153,14 +308,15 @@ task automatic test_eager_after_rdv();
 endtask
 
 // The receiver holds its completion port, so tracker entries stay in use, and a rendezvous then
-// finds the tracker full.
+// finds the tracker full. The completion queue frees the entries of the first four messages, so
+// 260 messages fill the 256 entries.
 task automatic test_tracker_full();
   ck_ref_msg fill[$];
   ck_ref_msg rts;
   ck_ref_msg later;
   int unsigned target;
   int unsigned entries;
-  if (!$value$plusargs("entries=%d", entries)) entries = 32;
+  if (!$value$plusargs("entries=%d", entries)) entries = 260;
   target = diagonal(0);
   env_h.hold_cpl[target] = 1;
   for (int k = 0; fill.size() < entries; k++) begin
@@ -173,10 +329,17 @@ task automatic test_tracker_full();
   repeat (200) @(posedge clk);
   rts = env_h.send(0, env_h.conn_of(target, 1), 16384);
   rts.nack_ok = 1;
-  while (!rts.send_done && total_errors() == 0 && cycle < max_cycles) repeat (20) @(posedge clk);
+
+  // The send completion of the refused RTS waits for the ACKs of the fill messages on its
+  // connection, so the receiver's completion port is released once the NACK is back.
+  while (rts.delivered[rts.resp_slot()] == 0 && rts.delivered[rts.cts_slot()] == 0 &&
+         total_errors() == 0)
+    repeat (20) @(posedge clk);
+  if (rts.delivered[rts.cts_slot()] != 0) fail($sformatf("%s given a CTS by a full tracker", rts.name()));
+  env_h.hold_cpl[target] = 0;
+  while (!rts.send_done && total_errors() == 0) repeat (20) @(posedge clk);
   if (rts.send_status != ST_NACK)
     fail($sformatf("RTS to a full tracker completed with %s, expected NACK", rts.send_status.name()));
-  env_h.hold_cpl[target] = 0;
   later = env_h.send(0, env_h.conn_of(target, 1), 16384);
   wait_finished(max_cycles);
   if (!later.recv_done || later.recv_status != ST_OK)
@@ -185,6 +348,11 @@ task automatic test_tracker_full();
 endtask
 
 // DATA left in the network from before a connection reset at both ends must be dropped.
+function automatic bit in_network(input ck_ref_msg m);
+  for (int k = 0; k < m.packets; k++) if (m.packet_seen[k] && m.delivered[k] == 0) return 1;
+  return 0;
+endfunction
+
 task automatic test_old_gen();
   ck_ref_msg old;
   ck_ref_msg fresh;
@@ -195,9 +363,27 @@ task automatic test_old_gen();
   read_reg(target, REG_NI_CNT + 16'(4 * NI_DROP_PKT), drops_before);
   env_h.hold_writes[target] = 1;
   old = env_h.send(0, env_h.conn_of(target, 0), 65536);
-  while (!(old.delivered[old.cts_slot()] != 0 && old.packet_seen[old.packets-1]) &&
-         total_errors() == 0 && cycle < max_cycles)
-    @(posedge clk);
+
+  // The held writes back the DATA up into the network, which then stops moving
+  begin
+    longint unsigned start;
+    longint unsigned last_delivered;
+    int unsigned quiet;
+    start = cycle;
+    quiet = 0;
+    last_delivered = 0;
+    while (quiet < 10 || !in_network(old)) begin
+      repeat (50) @(posedge clk);
+      quiet = old.delivered[old.cts_slot()] != 0 && model.delivered_packets == last_delivered ?
+          quiet + 1 : 0;
+      last_delivered = model.delivered_packets;
+      if (cycle - start > 20000) begin
+        fail($sformatf("%s: no DATA held in the network, %s", old.name(), progress_of(old)));
+        finish_test();
+      end
+    end
+  end
+  $display("cycle %0d: %s has DATA packets held in the network", cycle, old.name());
   model.reset_window = 1;
   old.free = 1;
   model.note_progress(old);
@@ -292,6 +478,7 @@ task automatic reset_node(input int unsigned n, input bit offer);
   env_h.flush[n] = 1;
   node_rst_n[n] <= 1'b0;
   model.node_reset(n);
+  model.node_gone(n);
   model.free_unfinished();
   env_h.apb_ops[n].delete();
   repeat (3) @(posedge clk);
@@ -307,6 +494,7 @@ task automatic rejoin(input int unsigned n);
   env_h.rejoin(n, adaptive, msg_timeout, links_used);
   wait_apb_idle();
   wait_all_links_up();
+  model.node_back(n);
   repeat (2000) @(posedge clk);
   model.reset_window = 0;
   env_h.stopped[n] = 0;
@@ -354,7 +542,7 @@ task automatic test_transit_reset();
   // Wait until the transit node holds the first packet of a message, so that the whole message
   // is lost and the next one shows the gap
   holding = 0;
-  for (int round = 1; !holding && cycle < max_cycles; round++) begin
+  for (int round = 1; !holding; round++) begin
     int unsigned first_packets;
     repeat (10) @(posedge clk);
     first_packets = 0;
@@ -363,10 +551,12 @@ task automatic test_transit_reset();
         first_packets++;
     end
     holding = first_packets >= 1;
-    if (round % 100 == 0) begin
-      foreach (held[k])
-        $display("cycle %0d: %s first packet hops %0d last node %0d delivered %0d", cycle,
-                 held[k].name(), held[k].hops[0], held[k].last_node[0], held[k].delivered[0]);
+    if (round == 500) begin
+      foreach (held[k]) begin
+        fail($sformatf("%s not held by the transit node 5,000 cycles after it was queued, %s",
+                       held[k].name(), progress_of(held[k])));
+      end
+      finish_test();
     end
   end
   repeat (200) @(posedge clk);
@@ -376,6 +566,7 @@ task automatic test_transit_reset();
   env_h.program_node(transit, adaptive, msg_timeout, links_used);
   wait_apb_idle();
   wait_all_links_up();
+  model.node_back(transit);
   env_h.hold_writes[dst] = 0;
 
   // A later message shows the gap, and both ends time out

@@ -1,4 +1,4 @@
 -f dv/torus/tb.f
 -GNODES=9
---trace
+--trace-saif
 +define+CK_TORUS_DUMP
