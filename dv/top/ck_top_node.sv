@@ -202,6 +202,27 @@ module ck_top_node
     errors = 0;
   end
 
+  // PORT TRACE
+  // +port_trace=PREFIX writes every change of the node's outputs, for comparing two builds.
+  int trace_file = 0;
+  string trace_line;
+  string trace_last = "";
+
+  initial begin
+    string prefix;
+    if ($value$plusargs("port_trace=%s", prefix))
+      trace_file = $fopen($sformatf("%s_node%0d.txt", prefix, NODE), "w");
+  end
+
+  always @(posedge clk) begin
+    if (trace_file != 0) begin
+      trace_line = $sformatf("%b %h %h %h %h %h %b", rst_n, phy_tx, cmd_rsp, cpl_req, axi_req,
+                             apb_rsp, irq);
+      if (trace_line != trace_last) $fdisplay(trace_file, "%0d %s", cycle, trace_line);
+      trace_last = trace_line;
+    end
+  end
+
   // PORTS IN RESET
   always @(posedge clk) begin
     // Flops start random and take the reset at the first edge, so the first edge is not checked.

@@ -14,6 +14,7 @@ module ck_top_tb;
   localparam logic [15:0] REG_RING = 16'h008;
   localparam logic [15:0] REG_DATELINE = 16'h00C;
   localparam logic [15:0] REG_MODE = 16'h010;
+  localparam logic [15:0] REG_EAGER_MAX = 16'h014;
   localparam logic [15:0] REG_MSG_TIMEOUT = 16'h018;
   localparam logic [15:0] REG_LINK_ENABLE = 16'h01C;
   localparam logic [15:0] REG_LINK_STATUS = 16'h020;
@@ -23,6 +24,8 @@ module ck_top_tb;
   localparam logic [15:0] REG_SCONN_CFG = 16'h104;
   localparam logic [15:0] REG_RCONN_SRC = 16'h300;
   localparam logic [15:0] REG_RCONN_CFG = 16'h304;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h024;
+  localparam logic [15:0] REG_LINK_CNT = 16'h800;
   localparam logic [15:0] REG_NI_CNT = 16'hB00;
   localparam logic [15:0] REG_PWR_IDLE = 16'h040;
   localparam logic [15:0] REG_PWR_STATUS = 16'h044;
@@ -34,7 +37,17 @@ module ck_top_tb;
   localparam logic [31:0] ID_VALUE = 32'h434B_0100;
   localparam int unsigned NI_CMD_ERROR = 0;
   localparam int unsigned NI_READ_ERROR = 2;
+  localparam int unsigned NI_TX_TIMEOUT = 3;
+  localparam int unsigned NI_DROP_PKT = 5;
   localparam int unsigned NI_NACK_SENT = 6;
+  localparam int unsigned NI_WRITE_ERROR = 7;
+  localparam int unsigned NI_SEQ_GAP = 8;
+  localparam int unsigned NI_RX_TIMEOUT = 9;
+  localparam int unsigned NI_RTS_RECEIVED = 10;
+  localparam int unsigned NI_DATA_DROP = 11;
+  localparam int unsigned NI_CTS_DROP = 12;
+  localparam int unsigned LINK_CNT_LOST_PACKET = 6;
+  localparam int unsigned BURST_LIMIT = 60000;  // cycles for the whole rendezvous burst
   localparam int unsigned LINK_UP = 2;
 
   // SETTINGS
@@ -49,6 +62,7 @@ module ck_top_tb;
   bit loopback;
   bit backpressure;
   int unsigned msg_timeout;
+  int unsigned eager_max;
   int unsigned self_conn;  // loopback connection of every node
   int unsigned message_bytes_list[3] = '{32, 256, 1};
 
@@ -666,6 +680,49 @@ module ck_top_tb;
     if (model.nack_count == 0) fail("no message was refused, the tracker never filled");
   endtask
 
+  // Both completion ports are held while the nodes send to each other, so both trackers fill
+  // and each node sends NACKs while the other's requests keep arriving on the same host ports.
+  // This deadlocked when a request header could wait for response-queue room. Every message must
+  // finish once the ports are released, and the NACKs counted must be those the model saw.
+  task automatic send_rounds(input int n);
+    for (int round = 0; round < int'(window); round++) begin
+      for (int conn = 0; conn < int'(num_conns); conn++) begin
+        ck_ref_msg m;
+        while (commands_waiting(n) > 4) @(posedge clk);
+        m = send(n, conn, 32 * $urandom_range(8, 1));
+        m.nack_ok = 1;
+      end
+    end
+  endtask
+
+  task automatic test_nack_both();
+    logic [31:0] nacks[NUM_NODES];
+    u_node0.u_cmd.hold_ready_low = 1;
+    u_node1.u_cmd.hold_ready_low = 1;
+    fork
+      send_rounds(0);
+      send_rounds(1);
+      begin
+        do begin
+          repeat (500) @(posedge clk);
+          for (int n = 0; n < NUM_NODES; n++) apb_read(n, REG_NI_CNT + 16'(4 * NI_NACK_SENT), nacks[n]);
+        end while ((nacks[0] == 0 || nacks[1] == 0) && cycle < 60000);
+        $display("[%0d] NACKs sent while both completion ports are held: %0d and %0d", cycle,
+                 nacks[0], nacks[1]);
+        if (nacks[0] == 0 || nacks[1] == 0) fail("a tracker never refused a message");
+        repeat (2000) @(posedge clk);
+        u_node0.u_cmd.hold_ready_low = 0;
+        u_node1.u_cmd.hold_ready_low = 0;
+      end
+    join
+    wait_finished(100000);
+    for (int n = 0; n < NUM_NODES; n++) apb_read(n, REG_NI_CNT + 16'(4 * NI_NACK_SENT), nacks[n]);
+    $display("messages refused: %0d by the model, %0d and %0d by the nack_sent counters",
+             model.nack_count, nacks[0], nacks[1]);
+    if (model.nack_count != nacks[0] + nacks[1])
+      fail("the nack_sent counters disagree with the NACKs completed");
+  endtask
+
   // Waits until every command node src accepted for node dst has its send completion.
   task automatic wait_sent_to(input int src, input int dst, input longint unsigned limit);
     longint unsigned start;
@@ -891,6 +948,264 @@ module ck_top_tb;
     wait_finished(150000);
   endtask
 
+  // RENDEZVOUS BURST
+  // Both nodes issue as many rendezvous messages as they have message entries, all to each
+  // other at once and spread over the connections. The RTSs of each side fill the other's host
+  // input while its CTSs wait behind them, which deadlocked when a request header could wait
+  // for response-queue room. Every message must complete within the bound, with its data and
+  // its completions in sequence per connection, and no packet may be refused or dropped.
+  function automatic int unsigned burst_length(input int unsigned k);
+    case (k % 16)
+      0: return eager_max + 1;  // one byte in the last packet
+      1: return max_bytes;
+      2: return ((eager_max / PACKET_BYTES) + 1) * PACKET_BYTES;
+      default: return $urandom_range(max_bytes, eager_max + 1);
+    endcase
+  endfunction
+
+  function automatic int unsigned open_messages(input int n);
+    int unsigned count;
+    count = 0;
+    foreach (model.messages[k]) begin
+      ck_ref_msg m;
+      m = model.messages[k];
+      if (m.src == n && m.accepted && !m.send_done) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic check_zero_counters(input int n);
+    int unsigned zero_counters[9] = '{
+        NI_CMD_ERROR, NI_READ_ERROR, NI_TX_TIMEOUT, NI_DROP_PKT, NI_NACK_SENT, NI_WRITE_ERROR,
+        NI_SEQ_GAP, NI_RX_TIMEOUT, NI_DATA_DROP
+    };
+    string names[9] = '{
+        "cmd_error", "read_error", "tx_timeout", "drop_pkt", "nack_sent", "write_error",
+        "seq_gap", "rx_timeout", "data_drop"
+    };
+    foreach (zero_counters[k]) check_counter(n, zero_counters[k], 0, 0, names[k]);
+    check_counter(n, NI_CTS_DROP, 0, 0, "cts_drop");
+  endtask
+
+  task automatic test_rts_burst();
+    longint unsigned start;
+    int unsigned     peak[NUM_NODES];
+    int unsigned     per_node;
+    per_node = num_messages;
+    if (num_conns * window < per_node)
+      fail($sformatf("%0d connections with window %0d cannot hold %0d messages at once",
+                     num_conns, window, per_node));
+    for (int n = 0; n < NUM_NODES; n++) begin
+      apb_write(n, REG_MODE, 32'h1);
+      apb_write(n, REG_EAGER_MAX, 32'(eager_max));
+      if (n == 0) u_node0.u_apb.read_check(REG_EAGER_MAX, 32'(eager_max));
+      else u_node1.u_apb.read_check(REG_EAGER_MAX, 32'(eager_max));
+      model.set_mode(n, 1, eager_max);
+      peak[n] = 0;
+    end
+    repeat (20) @(posedge clk);
+
+    for (int k = 0; k < int'(per_node); k++) begin
+      for (int n = 0; n < NUM_NODES; n++) void'(send(n, k % int'(num_conns), burst_length(k)));
+    end
+    start = cycle;
+    while (model.count_finished() != model.messages.size() && cycle - start < BURST_LIMIT &&
+           total_errors() <= 100) begin
+      repeat (10) @(posedge clk);
+      for (int n = 0; n < NUM_NODES; n++) begin
+        if (open_messages(n) > peak[n]) peak[n] = open_messages(n);
+      end
+    end
+    if (model.count_finished() != model.messages.size()) begin
+      fail($sformatf("%0d of %0d rendezvous messages unfinished after %0d cycles",
+                     model.messages.size() - model.count_finished(), model.messages.size(),
+                     cycle - start));
+    end else begin
+      $display("rendezvous burst of %0d messages each way finished in %0d cycles",
+               per_node, cycle - start);
+    end
+    repeat (200) @(posedge clk);
+
+    for (int n = 0; n < NUM_NODES; n++) begin
+      int unsigned rendezvous;
+      rendezvous = 0;
+      foreach (model.messages[k]) begin
+        if (model.messages[k].src == n && model.messages[k].rendezvous) rendezvous++;
+      end
+      $display("node %0d: %0d rendezvous messages, at most %0d open at once", n, rendezvous,
+               peak[n]);
+      if (rendezvous != per_node)
+        fail($sformatf("node %0d sent %0d of its %0d messages by rendezvous", n, rendezvous,
+                       per_node));
+      if (peak[n] < per_node / 2)
+        fail($sformatf("node %0d had at most %0d messages open at once", n, peak[n]));
+      check_counter(n, NI_RTS_RECEIVED, per_node, per_node, "rts_received");
+      check_zero_counters(n);
+      for (int l = 0; l < 2; l++) begin
+        for (int c = 0; c <= LINK_CNT_LOST_PACKET; c++) begin
+          logic [31:0] value;
+          if (c == 5) continue;  // partner_reset counts the bring-up of the partner
+          apb_read(n, REG_LINK_CNT + 16'(32 * l + 4 * c), value);
+          if (value != 0)
+            fail($sformatf("node %0d link %0d counter %0d reads %0d", n, l, c, value));
+        end
+      end
+    end
+  endtask
+
+  // EARLY CONNECTION RESET
+  // Register writes offered on node n from its reset onwards: a receive connection reset, then
+  // the node's coordinates, its ring sizes and its loopback connection pair, back to back. The first write must
+  // complete within RELEASE_LIMIT edges of the release and every later one without a wait state.
+  // A loopback message is offered as soon as its connection is enabled, so that its packet
+  // reaches the receiver as early as the ports allow.
+  task automatic early_loopback(input int n, output ck_ref_msg m);
+    logic [15:0]     addresses[7];
+    logic [31:0]     values   [7];
+    longint unsigned started;
+    addresses = '{
+        REG_RCONN_RESET,
+        REG_NODE,
+        REG_RING,
+        REG_RCONN_CFG + 16'(8 * self_conn),
+        REG_RCONN_SRC + 16'(8 * self_conn),
+        REG_SCONN_CFG + 16'(8 * self_conn),
+        REG_SCONN_DST + 16'(8 * self_conn)
+    };
+    values = '{
+        32'(self_conn),
+        32'(n),
+        32'h0001_0102,
+        {18'd0, 6'(self_conn), 8'd0},
+        32'h8000_0000 | 32'(n),
+        {19'd0, 5'(window), 2'd0, 6'(self_conn)},
+        32'h8000_0000 | 32'(n)
+    };
+    foreach (addresses[k]) begin
+      started = cycle;
+      apb_write(n, addresses[k], values[k]);
+      if (k == 0 && cycle - release_cycle[n] > RELEASE_LIMIT) begin
+        fail($sformatf("node %0d connection reset offered in reset took %0d cycles after the release",
+                       n, cycle - release_cycle[n]));
+      end
+      // Two edges per access, and one more where the host starts in the edge of the last release
+      if (k != 0 && cycle - started > 3) begin
+        fail($sformatf("node %0d write %h took %0d cycles", n, addresses[k], cycle - started));
+      end
+    end
+    model.set_node(n, route_cfg(n));
+    model.set_sconn(n, self_conn, n, self_conn, '0);
+    model.set_rconn(n, self_conn, n, self_conn, '0);
+    m = send(n, self_conn, 64);
+    $display("[%0d] node %0d loopback message offered %0d cycles after the release", cycle, n,
+             cycle - release_cycle[n]);
+  endtask
+
+  // The quickest loopback on node 0, whose coordinates and rings of one at their reset values
+  // keep the destination local: the send connection is enabled by two writes offered from reset
+  // onwards, the message follows at once, and the receive connection is enabled while its packet
+  // is on its way, ahead of the receiver's check.
+  task automatic fastest_loopback(output ck_ref_msg m);
+    logic [15:0] addresses[5];
+    logic [31:0] values   [5];
+    addresses = '{
+        REG_SCONN_CFG + 16'(8 * self_conn),
+        REG_SCONN_DST + 16'(8 * self_conn),
+        REG_RCONN_CFG + 16'(8 * self_conn),
+        REG_RCONN_SRC + 16'(8 * self_conn),
+        REG_RCONN_RESET
+    };
+    values = '{
+        {19'd0, 5'(window), 2'd0, 6'(self_conn)},
+        32'h8000_0000,
+        {18'd0, 6'(self_conn), 8'd0},
+        32'h8000_0000,
+        32'(SPARE_CONN)
+    };
+    model.set_node(0, route_cfg(0));
+    foreach (addresses[k]) begin
+      apb_write(0, addresses[k], values[k]);
+      if (k == 1) begin
+        model.set_sconn(0, self_conn, 0, self_conn, '0);
+        model.set_rconn(0, self_conn, 0, self_conn, '0);
+        m = send(0, self_conn, 64);
+        $display("[%0d] node 0 loopback message offered %0d cycles after the release", cycle,
+                 cycle - release_cycle[0]);
+      end
+    end
+  endtask
+
+  // A refused command offered in reset must complete at once.
+  task automatic refused_in_reset(input int n);
+    ck_cmd_desc_t desc;
+    desc = '0;
+    desc.opcode = OP_PUT;
+    desc.conn = CONN_W'(SPARE_CONN);
+    desc.length = MSG_LEN_W'(32);
+    desc.local_addr = ADDR_W'(48'h7000_0000);
+    desc.remote_addr = ADDR_W'(48'h7000_0000);
+    first_command[n] = send_raw(n, desc);
+  endtask
+
+  task automatic test_first_conn_reset();
+    ck_ref_msg early[NUM_NODES];
+    model.bad_cmd_bound = 20;
+    tb_rst_n   <= 1'b0;
+    node_rst_n <= '0;
+    repeat (5) @(posedge clk);
+    for (int n = 0; n < NUM_NODES; n++) refused_in_reset(n);
+    fork
+      fastest_loopback(early[0]);
+      early_loopback(1, early[1]);
+      begin
+        repeat (15) @(posedge clk);
+        tb_rst_n   <= 1'b1;
+        node_rst_n <= '1;
+      end
+    join
+    wait_finished(20000);
+    check_first_command(0);
+    check_first_command(1);
+
+    // Traffic between the nodes, then node 1 alone
+    fork
+      program_node(0, generation);
+      program_node(1, generation);
+    join
+    fork
+      wait_links_up(0);
+      wait_links_up(1);
+    join
+    for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 300));
+    wait_finished(20000);
+
+    model.reset_window = 1;
+    node_rst_n[1] <= 1'b0;
+    model.node_reset(1);
+    u_node1.u_cmd.flush();
+    repeat (3) @(posedge clk);
+    refused_in_reset(1);
+    fork
+      early_loopback(1, early[1]);
+      begin
+        repeat (20) @(posedge clk);
+        node_rst_n[1] <= 1'b1;
+      end
+    join
+    wait_finished(20000);
+    check_first_command(1);
+    program_node(1, generation + 1'b1);
+    reset_conn(0, 0, generation + 1'b1);
+    fork
+      wait_links_up(0);
+      wait_links_up(1);
+    join
+    repeat (500) @(posedge clk);
+    model.reset_window = 0;
+    for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 300));
+    wait_finished(20000);
+  endtask
+
   // Accesses in the first cycles after the reset of both nodes, then after node 1 alone.
   task automatic test_first_cycle();
     tb_rst_n   <= 1'b0;
@@ -957,6 +1272,7 @@ module ck_top_tb;
     if (!$value$plusargs("bytes=%d", message_bytes)) message_bytes = 32;
     if (!$value$plusargs("max_bytes=%d", max_bytes)) max_bytes = 8192;
     if (!$value$plusargs("timeout=%d", msg_timeout)) msg_timeout = 0;
+    if (!$value$plusargs("eager_max=%d", eager_max)) eager_max = 256;
     if (!$value$plusargs("self_conn=%d", self_conn)) self_conn = 63;
     loopback = $test$plusargs("loopback");
     backpressure = $test$plusargs("backpressure");
@@ -977,6 +1293,11 @@ module ck_top_tb;
 
     if (test == "first_cycle") begin
       test_first_cycle();
+      finish_test();
+    end
+
+    if (test == "first_conn_reset") begin
+      test_first_conn_reset();
       finish_test();
     end
 
@@ -1011,9 +1332,11 @@ module ck_top_tb;
       "slverr": test_read_error(0);
       "decerr": test_read_error(1);
       "nack": test_nack();
+      "nack_both": test_nack_both();
       "node_reset": test_node_reset();
       "idle_resume": test_idle_resume();
       "power_off": test_power_off();
+      "rts_burst": test_rts_burst();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();
