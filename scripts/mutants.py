@@ -10,7 +10,6 @@ import collections
 import concurrent.futures
 import csv
 import glob
-import json
 import os
 import re
 import shutil
@@ -87,7 +86,7 @@ def read_table():
 def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
         handle.write(HEADER)
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -167,10 +166,12 @@ def run_one(session, row, tests, baseline):
     test = tests.get(row["test"])
     if test is None:
         return "no such test", note
-    if session.binary(test["bench"]) is None:
+    priority = session.test_estimate(test)
+    if session.binary(test["bench"], priority + session.build_estimate(test["bench"])) is None:
         return "baseline build failed", note
     binary, _ = run_tests.build(session.cores, copy, test["bench"],
-                                base=run_tests.bench_dir(ROOT, test["bench"]))
+                                base=run_tests.bench_dir(ROOT, test["bench"]),
+                                priority=priority + session.build_estimate(test["bench"]))
     if binary is None:
         return "build failed", note
 
@@ -183,7 +184,7 @@ def run_one(session, row, tests, baseline):
         timeout = max(120, 5 * result["seconds"])
     elif row["test"] in session.durations:
         timeout = max(120, 5 * session.durations[row["test"]])
-    result = run_tests.run_test(session.cores, copy, test, binary, timeout)
+    result = run_tests.run_test(session.cores, copy, test, binary, timeout, priority)
     if result["timeout"]:
         return "wall-clock timeout", note
     return ("survived" if result["passed"] else "killed"), note
@@ -200,16 +201,12 @@ def run(ids, jobs, with_tests):
     tests_failed = 0
     with concurrent.futures.ThreadPoolExecutor(2 * (len(tests) + len(rows)) + 8) as pool:
         # Without the tests, the benches of the last make test serve as the baseline.
-        session = run_tests.Session(run_tests.Cores(jobs), pool, 900, keep_builds=not with_tests)
-        session.durations = {}
-        durations_file = os.path.join(ROOT, "build", "sim", "durations.json")
-        if os.path.exists(durations_file) and not with_tests:
-            with open(durations_file) as handle:
-                session.durations = json.load(handle)
+        session = run_tests.Session(run_tests.Cores(jobs), pool, 900, keep_builds=not with_tests,
+                                    xfail_limit=run_tests.XFAIL_LIMIT)
         baseline = run_tests.start(session, list(tests.values())) if with_tests else {}
         outcomes = [pool.submit(run_one, session, row, tests, baseline) for row in rows]
         if with_tests:
-            tests_failed = run_tests.report(list(tests.values()), baseline)
+            tests_failed = run_tests.report(list(tests.values()), baseline, session)
         outcomes = [future.result() for future in outcomes]
 
     passed = failed = known = 0

@@ -6,6 +6,8 @@ import concurrent.futures
 import contextlib
 import filecmp
 import glob
+import heapq
+import itertools
 import json
 import os
 import re
@@ -27,37 +29,45 @@ VERILATOR_FLAGS = [
 # which gcc takes over half an hour to optimize, so the C++ is built without optimization
 # unless a folder's build.flags asks for it (its -MAKEFLAGS come later and win).
 MAKE_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+DURATIONS = os.path.join(ROOT, "build", "sim", "durations.json")
+# A known failure that hangs would hold its cores to the wall-clock limit. The slowest known
+# failure that ends by itself takes under a minute.
+XFAIL_LIMIT = 180
 
 
 class Cores:
-    """Hands out the machine's cores in request order; a job waits for all the cores it uses."""
+    """Hands out the machine's cores, the longest expected work first.
+
+    A request names the fewest and the most cores it can use. The first waiter gets what is
+    free up to its most, so a compile never waits for a core that it could do without.
+    """
 
     def __init__(self, count):
         self.count = count
         self.free = count
-        self.queue = collections.deque()
+        self.waiting = []
+        self.order = itertools.count()
         self.condition = threading.Condition()
 
     @contextlib.contextmanager
-    def take(self, weight):
-        weight = max(1, min(weight, self.count))
-        ticket = object()
+    def take(self, fewest, most=None, priority=0.0):
+        fewest = max(1, min(fewest, self.count))
+        most = max(fewest, min(most or fewest, self.count))
+        ticket = (-priority, next(self.order))
+        granted = 0
         with self.condition:
-            self.queue.append(ticket)
-            self.condition.wait_for(lambda: self.queue[0] is ticket and self.free >= weight)
-            self.queue.popleft()
-            self.free -= weight
+            heapq.heappush(self.waiting, ticket)
+            self.condition.wait_for(lambda: self.waiting[0] == ticket and self.free >= fewest)
+            heapq.heappop(self.waiting)
+            granted = min(most, self.free)
+            self.free -= granted
             self.condition.notify_all()
         try:
-            yield
+            yield granted
         finally:
             with self.condition:
-                self.free += weight
+                self.free += granted
                 self.condition.notify_all()
-
-    def run(self, weight, command, **options):
-        with self.take(weight):
-            return subprocess.run(command, **options)
 
 
 # TEST LISTS
@@ -75,8 +85,12 @@ def read_list(path, pattern):
             name, top, filelist = fields[:3]
             if pattern and not re.search(pattern, name):
                 continue
+            # A row may end its run after limit=SECONDS; the time-out is a failure.
+            limits = [int(arg[6:]) for arg in fields[3:] if re.fullmatch(r"limit=\d+", arg)]
             tests.append(dict(name=name, bench=(folder, top, filelist), xfail="xfail" in fields[3:],
-                              plusargs=[arg for arg in fields[3:] if arg != "xfail"]))
+                              limit=limits[-1] if limits else None,
+                              plusargs=[arg for arg in fields[3:]
+                                        if arg != "xfail" and not re.fullmatch(r"limit=\d+", arg)]))
     return tests
 
 
@@ -138,7 +152,7 @@ def reuse_objects(base, obj):
     return copied
 
 
-def build(cores, root, bench, base=None):
+def build(cores, root, bench, base=None, priority=0.0):
     """Verilate and compile one testbench under root; returns the binary or None and a log.
 
     With a baseline build, only the C++ that differs from it is compiled.
@@ -148,25 +162,28 @@ def build(cores, root, bench, base=None):
     shutil.rmtree(obj, ignore_errors=True)
     os.makedirs(obj)
     flags, make, _ = bench_flags(root, bench)
-    # The largest testbench sets the critical path, so a compile takes half the cores.
     jobs = max(2, cores.count // 2)
     verilate = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", " ".join(MAKE_FLAGS), *flags,
                 "--top-module", top, "-f", filelist, "--Mdir", obj, "-o", "sim"]
-    # Verilator builds the blocks of a hierarchical verilation itself.
-    hierarchical = "--hierarchical" in flags
-    if hierarchical:
-        verilate += ["--build", "--build-jobs", str(jobs)]
     log = os.path.join(obj, "build.log")
     with open(log, "w") as handle:
-        result = cores.run(jobs if hierarchical else 1, verilate, cwd=root, stdout=handle,
-                           stderr=subprocess.STDOUT)
-        if result.returncode == 0 and not hierarchical:
-            if base:
-                handle.write(f"reused {reuse_objects(base, obj)} objects of {base}\n")
-                handle.flush()
-            compile_ = ["make", "-C", obj, "-f", f"V{top}.mk", "-j", str(jobs), *make]
-            result = cores.run(jobs, compile_, cwd=root, stdout=handle,
-                               stderr=subprocess.STDOUT)
+        # Verilator builds the blocks of a hierarchical verilation itself.
+        if "--hierarchical" in flags:
+            with cores.take(1, jobs, priority) as granted:
+                result = subprocess.run(verilate + ["--build", "--build-jobs", str(granted)],
+                                        cwd=root, stdout=handle, stderr=subprocess.STDOUT)
+        else:
+            with cores.take(1, 1, priority):
+                result = subprocess.run(verilate, cwd=root, stdout=handle,
+                                        stderr=subprocess.STDOUT)
+            if result.returncode == 0:
+                if base:
+                    handle.write(f"reused {reuse_objects(base, obj)} objects of {base}\n")
+                    handle.flush()
+                with cores.take(1, jobs, priority) as granted:
+                    result = subprocess.run(["make", "-C", obj, "-f", f"V{top}.mk", "-j",
+                                             str(granted), *make],
+                                            cwd=root, stdout=handle, stderr=subprocess.STDOUT)
     binary = os.path.join(obj, "sim")
     if result.returncode != 0 or not os.path.exists(binary):
         return None, log
@@ -174,7 +191,7 @@ def build(cores, root, bench, base=None):
 
 
 # RUN
-def run_test(cores, root, test, binary, timeout):
+def run_test(cores, root, test, binary, timeout, priority=0.0):
     seed = 1
     for arg in test["plusargs"]:
         match = re.match(r"\+seed=(\d+)", arg)
@@ -184,7 +201,7 @@ def run_test(cores, root, test, binary, timeout):
     log = os.path.join(root, "build", "sim", "logs", test["name"] + ".log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
     threads = bench_flags(root, test["bench"])[2]
-    with cores.take(threads):
+    with cores.take(threads, threads, priority):
         begin = time.time()
         try:
             result = subprocess.run(command, cwd=root, capture_output=True, text=True,
@@ -203,29 +220,64 @@ def run_test(cores, root, test, binary, timeout):
 
 
 class Session:
-    """Builds each bench once and runs tests, all on one pool of threads and cores."""
+    """Builds each bench once and runs tests, all on one pool of threads and cores.
 
-    def __init__(self, cores, pool, timeout, keep_builds=False):
+    Work is started in order of its expected length, taken from the last run where known.
+    A build counts with the longest test waiting for it, so the longest chain starts first.
+    """
+
+    def __init__(self, cores, pool, timeout, keep_builds=False, xfail_limit=None):
         self.cores = cores
         self.pool = pool
         self.timeout = timeout
+        self.xfail_limit = xfail_limit
         self.keep_builds = keep_builds
         self.builds = {}
+        self.build_seconds = {}
         self.lock = threading.Lock()
+        self.durations = {}
+        if os.path.exists(DURATIONS):
+            with open(DURATIONS) as handle:
+                self.durations = json.load(handle)
 
-    def binary(self, bench):
+    # EXPECTED LENGTHS
+    def build_estimate(self, bench):
+        name = "build " + os.path.basename(bench_dir(ROOT, bench))
+        if name in self.durations:
+            return self.durations[name]
+        return 180.0 if "--hierarchical" in bench_flags(ROOT, bench)[0] else 60.0
+
+    def test_estimate(self, test):
+        """Seconds of the last passing run, or the bench's build time as a guess of its size."""
+        if test["name"] in self.durations:
+            estimate = self.durations[test["name"]]
+        else:
+            estimate = self.build_seconds.get(test["bench"], self.build_estimate(test["bench"]))
+        return min(estimate, self.test_timeout(test))
+
+    def test_timeout(self, test):
+        if test["limit"]:
+            return min(self.timeout, test["limit"])
+        if test["xfail"] and self.xfail_limit:
+            return min(self.timeout, self.xfail_limit)
+        return self.timeout
+
+    # BUILDS AND TESTS
+    def binary(self, bench, priority=0.0):
         """The bench's binary, or None when it does not build; waits for the build."""
         with self.lock:
             if bench not in self.builds:
-                self.builds[bench] = self.pool.submit(self._build, bench)
+                self.builds[bench] = self.pool.submit(self._build, bench, priority)
             future = self.builds[bench]
         return future.result()
 
-    def _build(self, bench):
+    def _build(self, bench, priority):
         existing = os.path.join(bench_dir(ROOT, bench), "sim")
         if self.keep_builds and os.path.exists(existing):
             return existing
-        binary, log = build(self.cores, ROOT, bench)
+        begin = time.time()
+        binary, log = build(self.cores, ROOT, bench, priority=priority)
+        self.build_seconds[bench] = time.time() - begin
         if binary is None:
             with open(log) as handle:
                 print(f"BUILD FAILED {bench[1]} ({bench[2]})\n{handle.read()[-3000:]}",
@@ -239,7 +291,8 @@ class Session:
         binary = self.binary(test["bench"])
         if binary is None:
             return dict(passed=False, log="build failed", seconds=0, timeout=False)
-        return run_test(self.cores, ROOT, test, binary, self.timeout)
+        return run_test(self.cores, ROOT, test, binary, self.test_timeout(test),
+                        self.test_estimate(test))
 
 
 def all_tests(pattern=""):
@@ -248,26 +301,27 @@ def all_tests(pattern=""):
 
 
 def start(session, tests):
-    """Queues the builds, the benches with the most tests first, then the tests."""
-    counts = collections.Counter(test["bench"] for test in tests)
-    for bench, _ in counts.most_common():
+    """Queues the builds, the longest chain of build and test first, then the tests."""
+    chains = collections.defaultdict(float)
+    for test in tests:
+        chains[test["bench"]] = max(chains[test["bench"]], session.test_estimate(test))
+    for bench in sorted(chains, key=lambda bench: -chains[bench] - session.build_estimate(bench)):
         with session.lock:
             if bench not in session.builds:
-                session.builds[bench] = session.pool.submit(session._build, bench)
+                session.builds[bench] = session.pool.submit(
+                    session._build, bench, chains[bench] + session.build_estimate(bench))
     return {test["name"]: session.test(test) for test in tests}
 
 
-def report(tests, futures):
-    """Prints one line per test and the summary; returns the failure count."""
-    durations_file = os.path.join(ROOT, "build", "sim", "durations.json")
-    durations = {}
-    if os.path.exists(durations_file):
-        with open(durations_file) as handle:
-            durations = json.load(handle)
+def report(tests, futures, session):
+    """Prints one line per test, the longest builds and the summary; returns the failure count."""
+    durations = dict(session.durations)
     passed = failed = xfailed = 0
     for test in tests:
         result = futures[test["name"]].result()
         seconds = f"{result['seconds']:.0f} s"
+        if result["timeout"]:
+            seconds += ", stopped at its time limit"
         if result["passed"]:
             durations[test["name"]] = round(result["seconds"], 1)
         if test["xfail"]:
@@ -283,9 +337,15 @@ def report(tests, futures):
         else:
             failed += 1
             print(f"FAIL  {test['name']} ({seconds}) {result['log']}")
-    # Durations bound the planted-fault runs of a later make mutants.
-    os.makedirs(os.path.dirname(durations_file), exist_ok=True)
-    with open(durations_file, "w") as handle:
+    builds = sorted(session.build_seconds.items(), key=lambda item: -item[1])
+    for bench, seconds in builds:
+        durations["build " + os.path.basename(bench_dir(ROOT, bench))] = round(seconds, 1)
+    if builds:
+        print("longest builds: " + ", ".join(f"{bench[1]} {bench[2]} {seconds:.0f} s"
+                                              for bench, seconds in builds[:3]))
+    # Durations order the next run and bound the planted-fault runs of a later make mutants.
+    os.makedirs(os.path.dirname(DURATIONS), exist_ok=True)
+    with open(DURATIONS, "w") as handle:
         json.dump(durations, handle, indent=1, sort_keys=True)
     print(f"{xfailed} known failures (xfail), listed in the README")
     print(f"{passed} passed, {failed} failed", flush=True)
@@ -298,6 +358,8 @@ def main():
     parser.add_argument("--list", help="one list file instead of dv/*/tests.list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--xfail-limit", type=int, default=XFAIL_LIMIT,
+                        help="seconds after which a row marked xfail is stopped")
     args = parser.parse_args()
 
     if args.list:
@@ -311,8 +373,8 @@ def main():
 
     begin = time.time()
     with concurrent.futures.ThreadPoolExecutor(2 * len(tests) + 8) as pool:
-        session = Session(Cores(args.jobs), pool, args.timeout)
-        failed = report(tests, start(session, tests))
+        session = Session(Cores(args.jobs), pool, args.timeout, xfail_limit=args.xfail_limit)
+        failed = report(tests, start(session, tests), session)
     print(f"{time.time() - begin:.0f} s on {args.jobs} cores")
     return 0 if failed == 0 else 1
 

@@ -12,28 +12,7 @@ set sta_recovery_removal_checks_enabled 0
 set missing {}
 file delete $env(PATHS_FILE)
 
-# Unit of an instance path: the top-level instance, or the one below u_router.
-proc unit_of {path} {
-  set names {}
-  foreach name [split [string map {\\ ""} $path] "/."] {
-    regsub {\[[0-9]+\]$} $name "" name
-    # A clock gate counts with the unit whose clock it gates.
-    if {[string match u_* $name] && ![string match *_gate $name] && $name ne "u_icg"} {
-      lappend names [string range $name 2 end]
-    }
-  }
-  if {[llength $names] == 0} {
-    return ck_icn
-  }
-  if {[lindex $names 0] eq "router" && [llength $names] > 1} {
-    return ck_[lindex $names 1]
-  }
-  return ck_[lindex $names 0]
-}
-
-proc parent_of {pin_name} {
-  return [join [lrange [split $pin_name "/"] 0 end-1] "/"]
-}
+source [file join [file dirname [info script]] units.tcl]
 
 # CELLS AND AREA
 array set cells {}
@@ -119,7 +98,7 @@ foreach pin $endpoints {
 set wns [sta::worst_slack -max]
 puts "\nWorst setup slack at the slow corner: [format %.1f $wns] ps (clock [get_property [get_clocks clk] period] ps)"
 puts "Total negative slack: [format %.1f [sta::total_negative_slack -max]] ps"
-if {![string is double -strict $wns]} {
+if {![string is double -strict $wns] || $wns > 1e20} {
   lappend missing "worst slack"
 }
 
@@ -136,6 +115,7 @@ foreach unit [lsort [array names worst_slack]] {
   set count [expr {[info exists failing($unit)] ? $failing($unit) : 0}]
   puts [format "%-16s %10.1f %9d  %s -> %s" $unit $worst_slack($unit) $count \
     $start [get_full_name $worst_pin($unit)]]
+  puts [format "%-16s %10s %9s  %s" "" "" "" [path_shape [lindex $path 0]]]
   set paths_file [open $env(PATHS_FILE) a]
   puts $paths_file "UNIT $unit"
   close $paths_file
@@ -159,6 +139,7 @@ foreach unit [lsort [array names cells]] {
   set path [lindex $path 0]
   puts [format "%-16s %10.1f %9s  %s -> %s (through)" $unit [get_property $path slack] - \
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  puts [format "%-16s %10s %9s  %s" "" "" "" [path_shape $path]]
   set paths_file [open $env(PATHS_FILE) a]
   puts $paths_file "UNIT $unit"
   close $paths_file
@@ -166,6 +147,9 @@ foreach unit [lsort [array names cells]] {
     >> $env(PATHS_FILE)
 }
 
+if {![file exists $env(PATHS_FILE)] || [file size $env(PATHS_FILE)] == 0} {
+  lappend missing "full paths"
+}
 if {[llength $missing] > 0} {
   puts "\nsynth: report sections missing: [join $missing {, }]"
   exit 1
