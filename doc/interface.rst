@@ -350,11 +350,15 @@ starvation bound given under Router arbitration.
 Router arbitration
 ~~~~~~~~~~~~~~~~~~
 
-VC and switch allocation run in the same cycle. Each input VC offers its head packet and, while
-the head has a credit but its output is held by another input, its second packet if that is bound
-for an output the head cannot take. A bid is offered only for an output VC with a credit, so a
-grant never fails for lack of one. Adaptive bids prefer a productive port whose output is free,
-and then the adaptive VC of the input VC's own kind.
+Each input VC offers its head packet and, while the head has a credit but its output is held by
+another input, its second packet if that is bound for an output the head cannot take. The output
+port and VC of every bid are chosen one cycle ahead, from the credits and free outputs of that
+cycle, and switch allocation runs in the cycle of the bid. A header's choice is made in the cycle
+in which the header is written, so the header bids in the next cycle. A packet that moves up to
+second place by a grant bids as second packet from the cycle after. A bid is offered only while
+its chosen output VC has a credit, so a grant never fails for lack of one. Adaptive bids prefer a
+productive port whose output was free in the cycle of the choice, and then the adaptive VC of the
+input VC's own kind.
 
 A head that has waited 511 cycles is old. Among the bids for one output old bids win, and bids of
 the same age are served round robin. Because an input and an output stay joined for a whole
@@ -365,13 +369,17 @@ input reads its current tail. Each input holds at most one output at a time and 
 heads round robin.
 
 Outputs are also reserved ahead so that packets follow each other without idle cycles. An output
-whose current packet has at most four flits left to read may be held for its next packet by an
-idle input or by an input with at most four flits left, and a free output that no idle input
-asks for may be held by an input with at most two flits left. Idle inputs win over busy ones and
-old heads over both. A hold takes its credit at once and turns into a grant in the cycle in which
-both its input and its output are free or read their tails, so when the two tails are read in the
-same cycle the next header follows without a gap. Old heads hold in the same way and keep their
-priority.
+whose current packet has at most four flits left to read may be held for its next packet by an idle
+input or by an input with at most four flits left, and a free output that no idle input asks for
+may be held by an input with at most two flits left. Flits left are counted down by one in every
+cycle after the grant, whether a flit is read or not, so under back-pressure an input or output can
+count as near its tail early. Idle inputs win over busy ones and old heads over both. A hold takes
+its credit at once and turns into a grant in the cycle in which both its input and its output are
+free or read their tails, so when the two tails are read in the same cycle the next header follows
+without a gap. Old heads hold in the same way and keep their priority. An input that holds an
+output makes no other bid until the hold turns into a grant. Its second packets therefore wait
+while the input holds its head's output, for example when the packet ahead at that output cannot
+leave because its downstream is not ready.
 
 Starvation bound. With outputs always ready and packets arriving without gaps, a head that keeps
 its credit is granted within 2,221 cycles of starting to wait (511 cycles to become old, then at
@@ -451,11 +459,12 @@ specification. Every port index is a router port (0 to 5 links, 6 and 7 host por
      - input ``p`` holds no flit and has no ``in_free_valid`` pulse or read flit pending.
        Combinational from registers
 
-The enables act through clock gates. A unit's clock also runs, whatever its enable, while the
-unit still has work: an input that is not empty, an output with a joined or held packet, a flit
-held or arriving, or ``out_credit``, ``out_restart`` or ``out_load`` active, and the allocators
-while any input or output is joined or held. An enable that is high in cycle ``t`` allows a grant
-in cycle ``t``. The SRAM banks of input ``p`` sleep while ``in_empty[p]`` is high and
+The enables act through clock gates. A unit's clock also runs, whatever its enable, while the unit
+still has work: an input that is not empty, an output with a joined or held packet, a flit held or
+arriving, or ``out_credit``, ``out_restart`` or ``out_load`` active, and the allocators while any
+input or output is joined or held or a header arrives. An enable that is high in cycle ``t`` allows
+a grant in cycle ``t``, and for a second packet the output's enable must also have been high in
+cycle ``t - 1``. The SRAM banks of input ``p`` sleep while ``in_empty[p]`` is high and
 ``port_clk_en[p]`` is low. With every enable held high the router behaves as described above.
 
 A flit leaving a link output has ``vc`` set to its output VC and, in a header, the lookahead
@@ -559,8 +568,8 @@ bits ``13 + 5v + 4 : 13 + 5v``.
    * - TRAIN
      - 0x3
      - see Bring-up
-   * - LP_REQ, LP_ACK, LP_NAK
-     - 0x4 to 0x6
+   * - LP_REQ, LP_ACK, LP_NAK, LP_CANCEL
+     - 0x4 to 0x7
      - request number of the low-power handshake (see Power)
 
 A link-control word may be sent at any time, also between the payload flits of a packet, and
@@ -707,21 +716,36 @@ A second model (``lowpower.m``, also run by ``make model``) covers the handshake
 ends with data in both directions, the entry words with their request numbers, the PHY of each
 end with ``lp_req``, ``lp_ack``, ``lock`` and ``wake_det``, wake and the wake probe. Words in
 flight from an end are lost when its PHY goes low. It checks that an end in low power has nothing
-unacknowledged and no ACK due, that without faults an end sleeps only after its partner agreed,
-and that from every state both ends can get back to up with nothing owed, or both be asleep. One
-run has no faults and two data words per end (2.2 million states), the other one corrupted or
-lost word and one data word per end (7.1 million states), and neither found an error. It leaves
-out sequence numbers, credits and payload (one data word may be unacknowledged at a time), the
-training handshake (an end leaves training once it has lock and its partner trains or is up),
-wake errors and real time. Request numbers never wrap in the model, and the answer and hold
-waits, the NAK and ACK timers, the end of ``wake_det`` and the wake probe happen only when their
-lengths allow. Writing the model found four faults in the first version of the handshake, each
-fixed in the rules of Power: a side that took a crossing LP_REQ as agreement slept alone when the
-partner had just given up its own request, an answer to an abandoned request was taken for a
-newer one (hence the request numbers), a requester could give up while its own LP_ACK was still
-on its way, and a partner could miss a short ``wake_det`` while still entering (hence
-``wake_det`` is remembered from the start of the handshake). Test ``link_unit_lp_both`` runs
-crossing requests on the design.
+unacknowledged and no ACK due, that an end that is up and outside a handshake never sees ``lock``
+fall (so one bad or lost word never costs a retrain and the wake probe), that without faults an
+end sleeps only after its partner agreed, and that from every state both ends can get back to up
+with nothing owed, or both be asleep. None of its three runs found an error:
+
+- no faults, two data words per end, demand during the handshake (5.8 million states),
+- one corrupted or lost word and one data word per end (7.1 million states),
+- one corrupted or lost word, demand during the handshake and no data (1.2 million states).
+
+A run with one fault, one data word per end and demand during the handshake found no error
+either, but took 12 minutes (18.5 million states), so it is not part of ``make model``. The model
+leaves out sequence numbers, credits and payload (one data word may be unacknowledged at a time),
+the training handshake (an end leaves training once it has lock and its partner trains or is up),
+wake errors, real time, and demand at a responder before it enters, which changes nothing until
+then. Request numbers never wrap in the model, and the answer and hold waits, the NAK and ACK
+timers, the end of ``wake_det`` and the wake probe happen only when their lengths allow. A wait
+with ``lock`` low never times out, because the design follows the partner first.
+
+Writing the model found four faults in the first version of the handshake, each fixed in the
+rules of Power: a side that took a crossing LP_REQ as agreement slept alone when the partner had
+just given up its own request, an answer to an abandoned request was taken for a newer one (hence
+the request numbers), a requester could give up while its own LP_ACK was still on its way, and a
+partner could miss a short ``wake_det`` while still entering (hence ``wake_det`` is remembered
+from the start of the handshake). The property on ``lock`` then found three more in drafts of the
+rules for NAK and withdrawal. A NAK ended the wait of a requester that had answered a crossing
+LP_REQ (test ``link_lp_crc_credit``). A REPLAY served as the withdrawal, and a responder cannot
+tell it from the answer to its own NAK (hence LP_CANCEL, test ``link_unit_lp_withdraw``). An
+LP_NAK ended the wait of such a requester while the partner entered on its LP_ACK (test
+``link_unit_lp_cross_demand``). Test ``link_unit_lp_both`` runs crossing requests on the design,
+and ``link_lp_nak_cross`` a NAK that crosses LP_ACK.
 
 Link events
 ~~~~~~~~~~~
@@ -953,9 +977,10 @@ behind it follow as they complete. Connections are released independently. At th
 frees the window slot and releases the send completion, whose status is the ACK's, or READ_ERR if
 the sender read a poisoned beat for the message.
 
-An entry is freed when its receive completion enters the completion queue, which holds at most
-four records. With the completion port held off, completed entries therefore stay in the tracker
-once the queue is full, ejection goes on, and the tracker fills.
+An entry is freed when its receive completion enters the completion queue. The queue holds four
+records, of which send completions can take two. With the completion port held off and no send
+completion waiting, exactly four entries are freed this way. Later completed entries stay in the
+tracker while ejection goes on, so the tracker fills.
 
 Response queue and request credits. CTS, NACK and ACK leave for the injection side through one
 response queue of 12 entries, in the order they were produced. Eight entries are kept for CTS
@@ -1032,6 +1057,12 @@ waits for a new message with the same number and its entry is freed with its com
   injection of those 8 packets, which lie ahead of its own packets in any case.
 - An old eager message, or an RTS, that had not left at the reset is still sent, and it completes
   after its last packet. It is ahead of the new messages in its host port's message queue.
+
+A response that is already inside the node when SCONN_RESET is written may be applied before
+the reset or dropped after it, and which one is free. An ACK or NACK caught this way completes
+its message with the answer's status or with TIMEOUT. A CTS caught this way is accepted or
+counted as ``cts_drop``, and its message completes with TIMEOUT either way. Software that needs a
+known outcome resets a connection only when no answer is on its way.
 
 .. list-table:: Completion record
    :header-rows: 1
@@ -1199,11 +1230,12 @@ idle in that cycle, so no request is made and the count restarts.
 Entry handshake
 ~~~~~~~~~~~~~~~
 
-The three words are link-control words. Like every control word they carry the link region, so
+The four words are link-control words. Like every control word they carry the link region, so
 the ACK and every credit that was due reach the partner with them. The argument is a request
-number: a link adds one (modulo 256) for every LP_REQ it sends and sends the new value with it,
-and LP_ACK and LP_NAK carry the number of the LP_REQ they answer. The number lets a requester
-ignore an answer to a request it has already given up.
+number: a link adds one (modulo 256) for every LP_REQ it sends and sends the new value with it.
+LP_ACK and LP_NAK carry the number of the LP_REQ they answer, and LP_CANCEL the number of the
+LP_REQ it withdraws. The number lets a side ignore an answer to, or a withdrawal of, a request
+other than the current one.
 
 .. list-table::
    :header-rows: 1
@@ -1220,13 +1252,14 @@ ignore an answer to a request it has already given up.
    * - LP_NAK
      - responder
      - this side refuses
+   * - LP_CANCEL
+     - requester
+     - demand arrived, this side withdraws its LP_REQ
 
 The requester sends LP_REQ when ``pwr_ctl.request`` is high and ``pwr_ctl.wake`` low in the same
 cycle, the link is up and idle, and no handshake is in progress. From that cycle the link takes
 no flit from the router (``tx_ready`` low) and sends no sequenced word. After a refusal it sends no
-new LP_REQ until ``request`` has been low for a cycle. Once it has decided to send LP_REQ the
-requester finishes the handshake, even if demand arrives in the meantime. It then enters low power and
-wakes again at once.
+new LP_REQ until ``request`` has been low for a cycle.
 
 A word that arrives on ``phy_rx`` in cycle ``r`` is acted on in cycle ``r + 4``, after its ACK
 and credits have been applied. The responder answers a good LP_REQ as follows.
@@ -1245,7 +1278,8 @@ The requester, waiting after LP_REQ, acts on what it receives.
 - LP_REQ (both sides asked at once): it answers with LP_ACK and keeps waiting for the answer to
   its own LP_REQ. If its own LP_REQ has not left yet, it sends LP_ACK instead and becomes the
   responder. So each side enters on the answer to its own request, and a side that has given up
-  its request meanwhile still decides for itself.
+  its request meanwhile still decides for itself. With demand it answers LP_NAK instead, and an
+  own LP_REQ that has not left yet is not sent.
 - ``lock`` low after its LP_REQ has left: the partner has already entered, and it enters too.
   ``lock`` low before that ends the handshake and retrains as usual.
 - LP_NAK with its own number, NAK, REPLAY, a good sequenced word or TRAIN: the handshake ends,
@@ -1254,12 +1288,36 @@ The requester, waiting after LP_REQ, acts on what it receives.
   ``pwr.refused`` pulses.
 
 The responder, waiting after LP_ACK, enters low power when ``lock`` falls after its LP_ACK has
-left (``lock`` low before that ends the wait and retrains). NAK, REPLAY, a good
-sequenced word or TRAIN end its wait, and so do 512 cycles without ``lock`` falling. Both waits
-are longer than an answer's trip and the PHY's 256-cycle entry limit together, so a side never
-gives up while its partner is still entering. On both sides a CARRIER or an LP_NAK that answers
-nothing changes nothing, and a bad word is ignored by the handshake, though the receiver still
-answers it with a NAK.
+left (``lock`` low before that ends the wait and retrains). A good sequenced word, TRAIN or an
+LP_CANCEL with the number it answered end its wait, and so do 512 cycles without ``lock``
+falling. Both waits are longer than an answer's trip and the PHY's 256-cycle entry limit
+together, so a side never gives up while its partner is still entering. On both sides a CARRIER,
+or an LP_NAK or LP_CANCEL that names no current request, changes nothing, and a bad word is
+ignored by the handshake, though the receiver still answers it with a NAK.
+
+A requester that has answered a crossing LP_REQ with LP_ACK is also the partner's responder. It
+keeps the requester's rules for LP_ACK, ``lock`` and the 512 cycles, and the responder's rules for
+every other word. LP_NAK with its own number leaves it waiting as a responder, and an LP_CANCEL of
+the request it answered makes it a plain requester again.
+
+NAK and REPLAY never end a wait after LP_ACK, because the partner may enter on that LP_ACK while
+the NAK or REPLAY only answers a bit error. The transmitter answers a NAK with REPLAY as usual and
+the side keeps waiting. The LP_REQ acknowledged every sequenced word, so such a NAK names the next
+sequence number and the REPLAY resends nothing. The REPLAY leaves after the LP_ACK, so a requester
+that enters does so before it sees the REPLAY, and a requester whose LP_ACK was corrupted ends its
+handshake on it. The responder then waits for the requester's next sequenced word or for the 512
+cycles. A REPLAY still unsent when a side enters is dropped. Ending a wait on a NAK or REPLAY
+would leave that side up while its partner sleeps, so it would see ``lock`` fall, retrain and wait
+for the wake probe.
+
+Demand (``pwr_ctl.wake``) withdraws the request while the requester waits for the answer, unless
+it has answered a crossing LP_REQ with LP_ACK. An LP_REQ that has not left yet is not sent.
+Otherwise the requester sends LP_CANCEL and ignores an LP_ACK that arrives later. The responder
+enters only when ``lock`` falls and the requester's PHY stays on, so withdrawing is safe. A
+REPLAY would not do as the withdrawal, because it may only answer the responder's NAK. A
+withdrawn request does not pulse ``pwr.refused``. Demand that arrives later, from the cycle in
+which the requester acts on its LP_ACK, or at a side that has sent LP_ACK, does not stop the
+entry. That side enters low power and wakes again at once (see Wake for the time this costs).
 
 Entering low power, a link stops choosing words, lets the word in its pipeline leave, and raises
 ``lp_req`` no later than four cycles after the cycle in which it acts. Its receiver's NAK state
@@ -1313,6 +1371,35 @@ again, and training also detects a partner that was reset while this side was as
 from demand to the first flit on ``phy_tx`` is therefore the PHY's wake delay plus one training,
 about 80 cycles with the 40-cycle round trip.
 
+Demand during the entry handshake. A requester that withdraws its request (see Entry handshake)
+stays up, and its first flit follows the LP_CANCEL. Demand that can no longer stop the entry costs
+two PHY entries before the wake. The worst case is demand at the responder in the cycle in which
+it decides to send LP_ACK:
+
+.. list-table:: Worst-case demand to first flit, demand at the responder
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - LP_ACK to the requester's wire, PHY and cable, acted on
+     - about 26
+   * - requester raises ``lp_req``
+     - 4
+   * - requester's PHY reaches low power, the responder sees ``lock`` fall
+     - up to 256
+   * - responder raises ``lp_req``
+     - 4
+   * - responder's PHY reaches low power
+     - up to 256
+   * - responder drops ``lp_req``
+     - 2
+   * - wake and training as above
+     - about 80
+
+With the 40-cycle round trip and the PHY's 256-cycle entry limit, the first flit leaves at most
+about 630 cycles after the demand. A requester that acts on the LP_ACK in the cycle the demand
+arrives takes about 30 cycles less. Traffic that arrives meanwhile waits in the router.
+
 Replay around low power. Entry needs every sequenced word acknowledged and no NAK due, so a
 link never wakes with words to resend. A word corrupted just before entry leaves its sender not
 idle and its receiver waiting, so entry waits until the replay has delivered it, exactly once. A
@@ -1321,8 +1408,9 @@ link slept, the wake ends in the partner-reset actions of the bring-up.
 
 A link in training whose ``lock`` has been low for 1,024 cycles in a row wakes a partner that
 may be left in low power: it raises ``lp_req`` until ``lp_ack`` rises, or for 256 cycles, and drops
-it again, which shows the partner ``wake_det``. It repeats this while ``lock`` stays low. Port
-state and status stay as in training.
+it again, which shows the partner ``wake_det``. It repeats this while ``lock`` stays low. The link
+stops sending TRAIN words before it raises ``lp_req``, and sends them again once ``lp_ack`` is
+low after the pulse. Port state and status stay as in training.
 
 Wake error
 ~~~~~~~~~~
