@@ -159,3 +159,35 @@ task automatic test_far_hold();
   far_hold_case(PORT_XM, PORT_H0, PORT_YM, PORT_ZP);
   far_hold_case(PORT_H1, PORT_ZM, PORT_H0, PORT_XP);
 endtask
+
+// ADAPTIVE CHOICE BESIDE A JOINED OUTPUT
+// An adaptive packet with productive ports X+ and Y+ arrives while one of them is joined to
+// another input for a held packet. It must take the free port at the zero-load latency. Both
+// adaptive kinds are sent, so the search order of the choice runs both ways.
+task automatic adapt_free_case(input int busy_port, input int free_port, input ck_vc_kind_e kind);
+  ck_xyz_t to_busy;
+  ck_router_pkt long_pkt;
+  ck_router_pkt pkt;
+  int latency;
+  to_busy = busy_port == int'(PORT_XP) ? make_xyz(5, 3, 3) : make_xyz(3, 5, 3);
+  hold_output(PORT_H0, busy_port, to_busy, 1'b0, long_pkt);
+
+  pkt = send(PORT_H1, 0, kind, make_xyz(5, 5, 3), 1'b0, 2, free_port);
+  wait_delivered(pkt, 50, "adaptive packet beside a joined output");
+  latency = int'(pkt.out_cycle - pkt.sent_cycle);
+  if (latency > 4)
+    tb_error($sformatf("adaptive packet to free output %0d took %0d cycles", free_port, latency));
+
+  sink_ready_pct[busy_port] = 100;
+  wait_delivered(long_pkt, 400, "holding packet");
+  drain();
+endtask
+
+task automatic test_adapt_free();
+  apply_reset(make_cfg(8, 8, 8, 3, 3, 3));
+  wait_cycles(4);
+  adapt_free_case(PORT_XP, PORT_YP, KIND_A0);
+  adapt_free_case(PORT_XP, PORT_YP, KIND_A1);
+  adapt_free_case(PORT_YP, PORT_XP, KIND_A0);
+  adapt_free_case(PORT_YP, PORT_XP, KIND_A1);
+endtask

@@ -355,6 +355,7 @@ module ck_router_tb;
       "second_bid": test_second_bid();
       "demand": test_demand();
       "far_hold": test_far_hold();
+      "adapt_free": test_adapt_free();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
