@@ -7,7 +7,7 @@ BUILD := build
 TESTS ?=
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(FILELIST)
 
-.PHONY: all lint test elab mutants mutants-draw model synth power torus clean
+.PHONY: all lint test elab formal mutants mutants-draw model synth power torus clean
 
 all: lint elab test
 
@@ -50,33 +50,47 @@ synth:
 	  sta -no_splash -exit syn/report.tcl | tee $(BUILD)/synth/report.txt
 
 # POWER
-# Activity of node 0 comes from the two-node top testbench, with traffic and nearly idle.
+# Activity of node 4 of a 2 x 2 x 2 torus, where all six links of a node are connected: uniform
+# traffic at 40 % offered load, and no traffic with PWR_IDLE programmed, so that every port is
+# in low power before the dump starts.
 POWER := $(BUILD)/power
-POWER_SOURCE := two-node top testbench, node 0
-POWER_TOP := ck_top_tb
-POWER_FILES := -f dv/top/tb.f syn/ck_power_dump.sv
-POWER_SCOPE := ck_top_tb/u_node0/u_dut
-POWER_load := +test=traffic +conns=12 +messages=200 +max_bytes=8192 +seed=7 +dump_start=3000
-POWER_idle := +test=latency +seed=27 +dump_start=2200
-POWER_SOURCES := $(wildcard rtl/*/*.sv dv/common/*.sv dv/top/*.sv syn/ck_power_dump.sv)
+POWER_SOURCE := torus testbench, 2 x 2 x 2, node 4
+POWER_TOP := ck_torus_tb
+POWER_FILES := -f dv/torus/tb_power.f
+POWER_SCOPE := ck_torus_tb/g_node[4]/u_node/u_dut/u_icn
+POWER_RUN := +test=power +x=2 +y=2 +z=2 +seed=7 +dump_node=4 +dump_start=6000 +dump_cycles=10000
+POWER_load := $(POWER_RUN) +load_pct=40
+POWER_idle := $(POWER_RUN) +load_pct=0
+POWER_SOURCES := $(wildcard rtl/*/*.sv dv/common/*.sv dv/common/*.svh dv/torus/*)
 
 power: $(POWER)/load.act $(POWER)/idle.act
-	$(FLOW) $(CURDIR)/$(NETLIST)
+	$(FLOW) $(abspath $(NETLIST))
 	set -o pipefail; LIB_FILES="$$($(FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES: //')" \
 	  NETLIST=$(NETLIST) SDC_FILE=syn/constraints.sdc SOURCE="$(POWER_SOURCE)" \
 	  ACTIVITY="load $(POWER)/load.act idle $(POWER)/idle.act" \
 	  sta -no_splash -exit syn/power.tcl | tee $(POWER)/report.txt
 
+# A run that does not pass leaves no activity, so the power of a broken run is never reported.
 $(POWER)/%.act: $(POWER)/sim/sim
-	$(POWER)/sim/sim $(POWER_$*) +dump=$(POWER)/$*.saif > $(POWER)/$*.log
+	$(POWER)/sim/sim $(POWER_$*) +dump=$(POWER)/$*.saif > $(POWER)/$*.log 2>&1 \
+	  && grep -q "TEST PASSED" $(POWER)/$*.log || (tail -20 $(POWER)/$*.log; false)
 	python3 scripts/saif_activity.py $(POWER)/$*.saif $@ '$(POWER_SCOPE)'
 
+# The build is flat, because a hierarchical build leaves the signals of the node out of the SAIF.
+# Its C++ is about 400 MB, so each file is compiled alone and without optimization. The two
+# grouped files of a default -O2 build were still compiling after 25 minutes.
 $(POWER)/sim/sim: $(POWER_SOURCES)
 	mkdir -p $(POWER)
-	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique \
-	  --x-initial unique --trace-saif --trace-underscore -j 2 \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module $(POWER_TOP) \
-	  $(POWER_FILES) --Mdir $(POWER)/sim -o sim > $(POWER)/build.log 2>&1 || (tail -20 $(POWER)/build.log; false)
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+	  --trace-underscore -j 2 --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  --top-module $(POWER_TOP) $(POWER_FILES) --Mdir $(POWER)/sim -o sim \
+	  > $(POWER)/build.log 2>&1 || (tail -20 $(POWER)/build.log; false)
+
+# FORMAL
+# Equivalence of planted fault M21 by k-induction, and a cover that shows the two copies differ.
+formal:
+	mkdir -p $(BUILD)/formal
+	sby -f --prefix $(BUILD)/formal/nak_reset dv/link_unit/nak_reset.sby
 
 # TORUS
 torus:

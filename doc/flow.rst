@@ -28,9 +28,12 @@ output             700 ps      50 ps
 Inputs are driven by a ``BUFx2`` and outputs carry 4 fF.
 
 ``syn/report.tcl`` prints the cells and area of each unit, the worst setup slack, and the worst
-path ending in each unit, with the full paths in ``build/synth/paths.rpt``. A unit without
-registers (``ck_xbar``) is reported by the worst path through its pins. The target fails if a
-section of the report is empty and also if setup slack is negative.
+path ending in each unit, with the full paths in ``build/synth/paths.rpt``. Below each path it
+lists the units that the path crosses and the delay added in each, for example
+``ck_ibuf 1003 > ck_swalloc 1956 > ck_ibuf 1163``, where ``port`` stands for the input delay. A
+unit without registers (``ck_xbar``) is reported by the worst path through its pins. The target
+fails if a section of the report is missing or empty and also if setup slack is negative.
+``syn/units.tcl`` maps an instance to its unit for both the timing and the power report.
 
 We note three limits of timing before placement:
 
@@ -44,17 +47,34 @@ Power
 
 ``make power`` estimates the power of one node with OpenSTA ``report_power`` on the synthesized
 netlist at the slow corner, once with traffic and once idle, and prints both totals, their ratio
-against the 10 % target and the share of SRAM macro leakage.
+against the 10 % target and the share of SRAM macro leakage. ``make power NETLIST=path`` takes
+the netlist of another synthesis run.
 
-The activity comes from a Verilator simulation that writes SAIF (``--trace-saif``). The
-OpenSTA version here annotates SAIF activity on top-level ports only, so
+The activity comes from a Verilator simulation that writes SAIF. The OpenSTA version here
+annotates SAIF activity on top-level ports only, so
 ``scripts/saif_activity.py`` lists the toggle rate and duty of every signal of the node, and
 ``syn/power.tcl`` sets them on the outputs of the registers and macros, whose netlist names keep
 the RTL signal names. The rest of the logic gets activity propagated from these. The script
 prints the share of registers it annotated.
 
-The activity source is the two-node top testbench (node 0, ``syn/ck_power_dump.sv`` starts the
-dump after bring-up), with a traffic run and a run that is idle apart from three short messages.
+The activity source is node 4 of a 2 x 2 x 2 torus in the torus testbench (``dv/torus/tb_power.f``
+with ``+test=power``), where every link of a node is connected. The node is dumped for 10,000 cycles
+from cycle 6,000, and the run ends with the dump:
+
+=========  ===========================================================================
+case       traffic
+=========  ===========================================================================
+load       uniform random traffic from every node at 40 % offered load
+idle       no traffic, ``PWR_IDLE`` of 256 cycles, every port of the node in low power
+=========  ===========================================================================
+
+The power simulation is built flat, because the SAIF of a hierarchical Verilator build leaves
+out the signals inside the node. A run that does not end with ``TEST PASSED`` stops the target,
+so no power is reported from a broken run. ``syn/power.tcl`` prints, for each case, the total
+and the sequential, combinational, clock and macro groups, the share of macro leakage, and then
+the power of each unit at load and idle. The target fails if a case or a section is missing, if
+the units do not add up to the total within 1 %, and if idle power is above 10 % of the power
+at load.
 
 We note that the fake SRAM libraries charge a fixed energy on every clock edge of a macro,
 whether it is enabled or not, so an idle macro draws power until its clock is gated.
@@ -64,8 +84,20 @@ Tests and planted faults
 
 ``scripts/run_tests.py`` reads every ``dv/*/tests.list`` (or one list given with ``--list``, as
 ``make torus`` does with ``dv/torus/long.list``). Each testbench is built once, and its tests
-start as soon as its build is done. Builds and tests share the machine's cores, handed out in
-request order, and a test of a testbench built with ``--threads N`` takes N cores.
+start as soon as its build is done. Builds and tests share the machine's cores, and a test of a
+testbench built with ``--threads N`` takes N cores. A compile takes the free cores, up to half
+of the machine, instead of waiting for a fixed number. A hierarchical build holds two cores and
+runs up to half the machine's jobs, because it verilates its blocks mostly one at a time.
+
+Work starts in order of its expected length, so the longest chain of build and test starts
+first. The lengths come from ``build/sim/durations.json``, which each run rewrites (a build
+counts only the time it held cores). Without it (a fresh clone), a build is expected to take a
+minute, or three for a hierarchical build, and a test as long as its testbench took to build.
+
+A row of a test list may end with ``limit=SECONDS``, after which the run is stopped. A row
+marked ``xfail`` without one is stopped after 180 s, because a known failure that hangs would
+otherwise hold its cores for the whole 900 s wall-clock limit. A stopped run counts as a
+failure and is printed as stopped at its time limit.
 
 A folder's ``build.flags`` adds Verilator arguments to its testbenches, one or more per line,
 for example:

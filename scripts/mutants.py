@@ -169,9 +169,9 @@ def run_one(session, row, tests, baseline):
     priority = session.test_estimate(test)
     if session.binary(test["bench"], priority + session.build_estimate(test["bench"])) is None:
         return "baseline build failed", note
-    binary, _ = run_tests.build(session.cores, copy, test["bench"],
-                                base=run_tests.bench_dir(ROOT, test["bench"]),
-                                priority=priority + session.build_estimate(test["bench"]))
+    binary, _, _ = run_tests.build(session.cores, copy, test["bench"],
+                                   base=run_tests.bench_dir(ROOT, test["bench"]),
+                                   priority=priority + session.build_estimate(test["bench"]))
     if binary is None:
         return "build failed", note
 

@@ -153,7 +153,8 @@ def reuse_objects(base, obj):
 
 
 def build(cores, root, bench, base=None, priority=0.0):
-    """Verilate and compile one testbench under root; returns the binary or None and a log.
+    """Verilate and compile one testbench under root; returns the binary or None, a log and
+    the seconds spent building, not counting the wait for cores.
 
     With a baseline build, only the C++ that differs from it is compiled.
     """
@@ -166,28 +167,36 @@ def build(cores, root, bench, base=None, priority=0.0):
     verilate = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", " ".join(MAKE_FLAGS), *flags,
                 "--top-module", top, "-f", filelist, "--Mdir", obj, "-o", "sim"]
     log = os.path.join(obj, "build.log")
+    busy = 0.0
     with open(log, "w") as handle:
-        # Verilator builds the blocks of a hierarchical verilation itself.
+        # Verilator builds the blocks of a hierarchical verilation itself. Most of that time is
+        # spent verilating one block at a time, so the build holds two cores and runs more jobs.
         if "--hierarchical" in flags:
-            with cores.take(1, jobs, priority) as granted:
-                result = subprocess.run(verilate + ["--build", "--build-jobs", str(granted)],
+            with cores.take(1, 2, priority):
+                begin = time.time()
+                result = subprocess.run(verilate + ["--build", "--build-jobs", str(jobs)],
                                         cwd=root, stdout=handle, stderr=subprocess.STDOUT)
+                busy += time.time() - begin
         else:
             with cores.take(1, 1, priority):
+                begin = time.time()
                 result = subprocess.run(verilate, cwd=root, stdout=handle,
                                         stderr=subprocess.STDOUT)
+                busy += time.time() - begin
             if result.returncode == 0:
                 if base:
                     handle.write(f"reused {reuse_objects(base, obj)} objects of {base}\n")
                     handle.flush()
                 with cores.take(1, jobs, priority) as granted:
+                    begin = time.time()
                     result = subprocess.run(["make", "-C", obj, "-f", f"V{top}.mk", "-j",
                                              str(granted), *make],
                                             cwd=root, stdout=handle, stderr=subprocess.STDOUT)
+                    busy += time.time() - begin
     binary = os.path.join(obj, "sim")
     if result.returncode != 0 or not os.path.exists(binary):
-        return None, log
-    return binary, log
+        return None, log, busy
+    return binary, log, busy
 
 
 # RUN
@@ -275,9 +284,7 @@ class Session:
         existing = os.path.join(bench_dir(ROOT, bench), "sim")
         if self.keep_builds and os.path.exists(existing):
             return existing
-        begin = time.time()
-        binary, log = build(self.cores, ROOT, bench, priority=priority)
-        self.build_seconds[bench] = time.time() - begin
+        binary, log, self.build_seconds[bench] = build(self.cores, ROOT, bench, priority=priority)
         if binary is None:
             with open(log) as handle:
                 print(f"BUILD FAILED {bench[1]} ({bench[2]})\n{handle.read()[-3000:]}",

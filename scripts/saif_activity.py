@@ -19,11 +19,14 @@ def main():
     signals = []
     cycles = None
     in_net = False
+    scopes = set()
     with open(source) as handle:
         for line in handle:
             text = line.strip()
             if text.startswith("(INSTANCE "):
-                path.append(text.split(None, 1)[1])
+                path.append(text.split(None, 1)[1].replace("\\", ""))
+                if len(path) <= len(wanted):
+                    scopes.add("/".join(path))
             elif text == "(NET":
                 in_net = True
             elif text == ")":
@@ -42,7 +45,9 @@ def main():
                     cycles = toggles / 2
                 signals.append((full, toggles, high / max(1, low + high)))
     if not cycles:
-        sys.exit(f"saif_activity: no clk in {scope} of {source}")
+        near = sorted(name for name in scopes if name.count("/") == len(wanted) - 1)[:5]
+        sys.exit(f"saif_activity: no clk in {scope} of {source} (scopes at that depth: "
+                 f"{', '.join(near) or 'none'})")
     with open(target, "w") as out:
         for full, toggles, duty in signals:
             out.write(f"{full} {toggles / cycles:.6g} {duty:.4g}\n")
