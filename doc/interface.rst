@@ -1442,9 +1442,20 @@ work in that cycle, so raising it never lags demand.
 - Inside ``ck_link`` the receive and transmit datapaths, the replay buffer included, stop their
   clock while the port is in state LOW.
 
-The network interface is not clock gated. Its command port, APB writes and AXI responses would
-each have to raise an enable in the cycle they arrive, and its ``idle`` outputs are used only for
-the host ports' enables.
+``ck_icn`` gates the clocks of ``ck_inject`` and ``ck_eject`` through one ``ck_clock_gate``
+each. A unit's clock runs while its ``idle`` is low and in every cycle in which an input brings
+it work, so the first cycle of that work is always clocked:
+
+- ``ck_inject``: ``cmd_req.valid``, ``axi_rsp.r_valid``, a slot freed at the H0 or H1 input, a
+  response to send or a response received from ``ck_eject``, and ``SCONN_RESET``.
+- ``ck_eject``: a flit offered at the H0 or H1 output, ``axi_rsp.b_valid``, a send completion
+  from ``ck_inject``, and ``RCONN_RESET``.
+- Both: every cycle of reset, the first cycle after it, and the first cycle of a new register
+  value after an APB write.
+
+``idle`` therefore means that the next rising edge changes nothing in the unit unless one of
+these inputs brings work. Ready signals held high by the AXI slave or the completion port are not
+wake terms, because they matter only while the unit holds a valid.
 
 A port never stops its clocks with a flit, a credit or an ACK inside it. ``ck_pwr`` and ``ck_link``
 check this with assertions: a gated port has ``in_empty`` high, ``out_demand`` low and its link
