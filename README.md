@@ -90,7 +90,7 @@ and `make pnr`. See Known issues.
 | `make synth` | OpenROAD flow synthesis of the full-size design on ASAP7 with its SRAM macros, then OpenSTA at the slow corner (outside CI) |
 | `make power` | OpenSTA power of the synthesized netlist with simulated activity, loaded and idle (outside CI) |
 | `make model` | rumur models of the link retry, credit and low-power protocol (outside CI) |
-| `.ci/run` | lint, elab, test and mutants, ending with `N passed, N failed` (191 passed, 0 failed on the last run) |
+| `.ci/run` | lint, elab, formal, test and mutants, ending with `N passed, N failed` (224 passed, 0 failed on the last run) |
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, OpenROAD flow scripts with
 OpenSTA, Python 3 and rumur. The torus testbench is built with C++ optimization and one Verilator
@@ -164,3 +164,7 @@ timing processes take gcc too long to optimize.
   in the same cycle.
 - Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker
   entry is not detected.
+- `.ci/run` took 13.6 minutes on a clean clone with an empty HOME on 8 cores, while a
+  synthesis run shared the machine (224 passed, 0 failed, with the known failure
+  `router_second_bid` and the two waived planted faults reported), against an aim of ten
+  minutes.
