@@ -113,31 +113,32 @@ timing processes take gcc too long to optimize.
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
 | 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.2 % over 190,000 cycles, no loss, duplication or deadlock (31.7 % ordered-only, 17,000 cycles) | `make torus` (`torus_432_load`), `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed) | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -725 ps (691,962 cells, 150,234 um2), design before the last allocator change | `make synth` |
-| idle power over power under load | at most 10 % | 65.4 % (32.7 mW loaded, 21.4 mW idle), netlist before the interface clock gates | `make power` |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -709 ps (722,901 cells, 153,185 um2) | `make synth` |
+| idle power over power under load | at most 10 % | 47.2 % (19.8 mW loaded, 9.4 mW idle) | `make power` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 800 and 82 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
 ## Known issues
 
-- Timing is not met in the last full run. `make synth` of the design before the last allocator
-  change gives a worst setup slack of -725 ps (the first run gave -1,428 ps). Every failing path
-  starts at an input buffer's registered bid and ends in a register updated by the grant in the
-  same cycle (input buffer bids -725 ps, per-port counters of `ck_csr` -709 ps, output credit
-  state -372 ps, VC allocator age -272 ps). About 500 ps of it was a combinational loop from the
-  output demand through the power manager's clock enables back into allocation. Since then the
-  VC allocator chooses each output one cycle ahead, the enables only mask the winners of switch
-  allocation, the input buffer's list update takes one write per slot, and `ck_csr` registers
-  every event input. A synthesis of `ck_router` alone with the same library, corner and clock
-  (not a make target) then gives +615 ps. The `make synth` run of the final design did not
-  finish in time, so timing closure of the whole block is not shown.
-- Idle power is 65.4 % of loaded power against the 10 % target (`make power`, 2 x 2 x 2 torus
-  activity, node 4, 40 % offered load and idle with every port in low power). The netlist is
-  the one of the -725 ps run, so the clock gates of `ck_inject` and `ck_eject` (13.7 mW at idle
-  there) are not in the figure. The largest idle contributors are `ck_inject` 10.0 mW,
-  `ck_eject` 3.7 mW, the input buffers 3.3 mW and the links 2.3 mW. SRAM macro leakage is
-  3.2 mW, 15.1 % of idle power. In the input and output units part of the logic stays on the
-  free-running clock (4.4 mW at idle). The specification's power section would have to change
-  for the target to be met.
+- Timing is not met after three attempts. `make synth` gave -1,428 ps, then -725 ps, and on
+  the current design -709 ps (4,900 failing endpoints at the input buffers' bids, 353 at the VC
+  allocator's age counters and 136 at the output credit state, total negative slack -1.13 us).
+  The remaining path starts at an output unit's credit state, checks the registered VC choice
+  against the credits in `ck_vcalloc` (about 800 ps), runs through switch allocation (about
+  1,500 ps) and ends in the grant's update of the input buffer's bids (about 1,000 ps). The
+  earlier loop through the power manager's clock enables is gone, and the counters of `ck_csr`
+  now pass (+53 ps). A synthesis of `ck_router` alone (not a make target) had given +615 ps, so
+  the block-level run is the figure to trust. Moving the credit check into the registered
+  choice, or registering the bid update after the grant, is the next step.
+- Idle power is 47.2 % of loaded power against the 10 % target (`make power` on the netlist of
+  the -709 ps run, 2 x 2 x 2 torus activity, node 4, 40 % offered load 19.8 mW, idle with every
+  port in low power 9.4 mW). The previous netlist, without the interface clock gates, gave
+  65.4 %, and the first figure from two-node activity 71.9 %. At idle, SRAM macro leakage is
+  3.2 mW (34.5 % of idle power), the links draw 2.3 mW, the output units 1.2 mW and `ck_inject`
+  1.1 mW, and 3.8 mW is sequential power of flops that stay on the free-running clock in the
+  input and output units and the links. Leakage is 4.8 mW, about half of the idle figure, so the
+  target needs SRAM banks powered down rather than asleep, and clock gates on the rest of each
+  port, which the specification's power section would have to provide. The activity comes from the design as of
+  the interface clock gates, one change older than the netlist.
 - The 4 x 4 x 2 torus accepts 47.2 % of bisection capacity at full offered load against the
   target of 55 % (`make torus`). The routers hold injection back: link inputs hold a packet
   without a grant in 62 to 69 % of cycles while the X and Y links carry 0.47 to 0.48 flits per
