@@ -119,53 +119,52 @@ timing processes take gcc too long to optimize.
 
 ## Known issues
 
-- Timing is not met after three attempts. `make synth` gave -1,428 ps, then -725 ps, and on
-  the current design -709 ps (4,900 failing endpoints at the input buffers' bids, 353 at the VC
-  allocator's age counters and 136 at the output credit state, total negative slack -1.13 us).
-  The remaining path starts at an output unit's credit state, checks the registered VC choice
-  against the credits in `ck_vcalloc` (about 800 ps), runs through switch allocation (about
-  1,500 ps) and ends in the grant's update of the input buffer's bids (about 1,000 ps). The
-  earlier loop through the power manager's clock enables is gone, and the counters of `ck_csr`
-  now pass (+53 ps). A synthesis of `ck_router` alone (not a make target) had given +615 ps, so
-  the block-level run is the figure to trust. Moving the credit check into the registered
+- Timing is not met after three attempts. `make synth` gave -1,428 ps, then -725 ps, and on the
+  current design -709 ps (4,900 failing endpoints at the input buffers' bids, 353 at the VC
+  allocator's age counters and 136 at the output credit state, total negative slack -1.13 us). The
+  remaining path starts at an output unit's credit state, checks the registered VC choice against
+  the credits in `ck_vcalloc` (about 800 ps), runs through switch allocation (about 1,500 ps) and
+  ends in the grant's update of the input buffer's bids (about 1,000 ps). The earlier loop through
+  the power manager's clock enables is gone, and the counters of `ck_csr` now pass (+53 ps). A
+  synthesis of `ck_router` alone (not a make target) had given +615 ps, and the cause of the
+  difference from the block-level run is not known. Moving the credit check into the registered
   choice, or registering the bid update after the grant, is the next step.
-- Idle power is 47.2 % of loaded power against the 10 % target (`make power` on the netlist of
-  the -709 ps run, 2 x 2 x 2 torus activity, node 4, 40 % offered load 19.8 mW, idle with every
-  port in low power 9.4 mW). The previous netlist, without the interface clock gates, gave
-  65.4 %, and the first figure from two-node activity 71.9 %. At idle, SRAM macro leakage is
-  3.2 mW (34.5 % of idle power), the links draw 2.3 mW, the output units 1.2 mW and `ck_inject`
-  1.1 mW, and 3.8 mW is sequential power of flops that stay on the free-running clock in the
-  input and output units and the links. Leakage is 4.8 mW, about half of the idle figure, so the
-  target needs SRAM banks powered down rather than asleep, and clock gates on the rest of each
-  port, which the specification's power section would have to provide. The activity comes from the design as of
+- Idle power is 47.2 % of loaded power against the 10 % target (`make power` on the netlist of the
+  -709 ps run, 2 x 2 x 2 torus activity, node 4, 40 % offered load 19.8 mW, idle with every port
+  in low power 9.4 mW). The previous netlist, without the interface clock gates, gave 65.4 %, and
+  the first figure from two-node activity 71.9 %. At idle, SRAM macro leakage is 3.2 mW (34.5 % of
+  idle power), the links draw 2.3 mW, the output units 1.2 mW and `ck_inject` 1.1 mW, and 3.8 mW
+  is sequential power of flops that stay on the free-running clock in the input and output units
+  and the links. Leakage is 4.8 mW, about half of the idle figure, so the target needs SRAM banks
+  powered down rather than asleep, and clock gates on the rest of each port, which the
+  specification's power section would have to provide. The activity comes from the design as of
   the interface clock gates, one change older than the netlist.
-- The 4 x 4 x 2 torus accepts 47.2 % of bisection capacity at full offered load against the
-  target of 55 % (`make torus`). The routers hold injection back: link inputs hold a packet
-  without a grant in 62 to 69 % of cycles while the X and Y links carry 0.47 to 0.48 flits per
-  cycle. One AXI read and one write beat per cycle per node cap this message mix at 58.9 %. The
-  short CI row `torus_432_errors_short` uses windows of 6,000 and 8,000 cycles, too short to
-  give a meaningful loss figure (it reports a gain).
+- The 4 x 4 x 2 torus accepts 47.2 % of bisection capacity at full offered load against the target
+  of 55 % (`make torus`). The routers hold injection back: link inputs hold a packet without a
+  grant in 62 to 69 % of cycles while the X and Y links carry 0.47 to 0.48 flits per cycle. One
+  AXI read and one write beat per cycle per node cap this message mix at 58.9 %. The short CI row
+  `torus_432_errors_short` uses windows of 6,000 and 8,000 cycles, too short to give a meaningful
+  loss figure (it reports a gain).
 - The torus testbench numbers messages at acceptance, the specification at issue. The two agree
   because no torus test resets a connection with commands still queued.
 - In the torus testbench's hierarchical build, random initial values can raise a gated clock
   before the first reset reaches the flops, so the testbench switches the design's assertions on
   only after eight cycles of reset.
-- `router_second_bid` fails and is listed as a known failure. It expects the second packet of a
-  VC to leave while its head waits on an output that its own input holds. The Router section
-  says that an input holding an output makes no other bid until the hold becomes a grant.
-- Demand that arrives after a side has committed to low power still costs up to about 630
-  cycles, set by the PHY's 256-cycle entry limit.
+- `router_second_bid` fails and is listed as a known failure. It expects the second packet of a VC
+  to leave while its head waits on an output that its own input holds. The Router section says
+  that an input holding an output makes no other bid until the hold becomes a grant.
+- Demand that arrives after a side has committed to low power still costs up to about 630 cycles,
+  set by the PHY's 256-cycle entry limit.
 - Planted test faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): every
-  row is killed except M06 and M21. M06 is waived as equivalent with its reason, not proved.
-  M21 (a reset value in the link receiver) is proved equivalent by k-induction on the receiver
-  (`make formal`, run by `.ci/run`); the step from the receiver to `ck_link` is argued from its
-  readers, not proved. M27 is killed only through the design's own assertion in the eject unit bench,
+  row is killed except M06 and M21. M06 is waived as equivalent with its reason, not proved. M21
+  (a reset value in the link receiver) is proved equivalent by k-induction on the receiver (`make
+  formal`, run by `.ci/run`); the step from the receiver to `ck_link` is argued from its readers,
+  not proved. M27 is killed only through the design's own assertion in the eject unit bench,
   because no difference reaches the ports of `ck_icn`.
-- A CTS or NACK still waits one cycle in the header stage when an ACK enters the response queue
-  in the same cycle.
-- Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker
-  entry is not detected.
-- `.ci/run` took 13.6 minutes on a clean clone with an empty HOME on 8 cores, while a
-  synthesis run shared the machine (224 passed, 0 failed, with the known failure
-  `router_second_bid` and the two waived planted faults reported), against an aim of ten
-  minutes.
+- A CTS or NACK still waits one cycle in the header stage when an ACK enters the response queue in
+  the same cycle.
+- Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker entry
+  is not detected.
+- `.ci/run` took 13.6 minutes on a clean clone with an empty HOME on 8 cores, while a synthesis
+  run shared the machine (224 passed, 0 failed, with the known failure `router_second_bid` and the
+  two waived planted faults reported), against an aim of ten minutes.
