@@ -165,6 +165,6 @@ timing processes take gcc too long to optimize.
   the same cycle.
 - Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker entry
   is not detected.
-- `.ci/run` took 13.6 minutes on a clean clone with an empty HOME on 8 cores, while a synthesis
-  run shared the machine (224 passed, 0 failed, with the known failure `router_second_bid` and the
-  two waived planted faults reported), against an aim of ten minutes.
+- `.ci/run` took 12.7 minutes on a clean clone with an empty HOME on 8 cores (224 passed, 0
+  failed, with the known failure `router_second_bid` and the two waived planted faults reported),
+  against an aim of ten minutes.
