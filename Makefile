@@ -7,7 +7,7 @@ BUILD := build
 TESTS ?=
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(FILELIST)
 
-.PHONY: all lint test elab formal mutants mutants-draw model synth power torus clean
+.PHONY: all lint test coverage elab formal mutants mutants-draw model synth power torus clean
 
 all: lint elab test
 
@@ -22,6 +22,11 @@ lint:
 # TEST
 test:
 	python3 scripts/run_tests.py $(if $(TESTS),--tests '$(TESTS)')
+
+# COVERAGE
+# The test benches are built with coverage, so MERGE_ONLY=1 checks the data of the last test run.
+coverage:
+	python3 scripts/run_tests.py --coverage $(if $(TESTS),--tests '$(TESTS)') $(if $(MERGE_ONLY),--merge-only)
 
 # ELAB
 elab:

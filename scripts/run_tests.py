@@ -25,6 +25,10 @@ VERILATOR_FLAGS = [
     # One object per generated file, so a planted fault recompiles only the files it changes
     "--output-groups", "0",
 ]
+# Every bench is built once with coverage and the cover points of the test plan, and make test,
+# make coverage and the planted faults all use that build. The hierarchical torus builds are the
+# exception: with coverage one took over 16 minutes on two cores without finishing.
+COVERAGE = ["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f"]
 # The testbenches' timing processes become single functions of 100,000 lines or more,
 # which gcc takes over half an hour to optimize, so the C++ is built without optimization
 # unless a folder's build.flags asks for it (its -MAKEFLAGS come later and win).
@@ -164,8 +168,9 @@ def build(cores, root, bench, base=None, priority=0.0):
     os.makedirs(obj)
     flags, make, _ = bench_flags(root, bench)
     jobs = max(2, cores.count // 2)
+    coverage = [] if "--hierarchical" in flags else COVERAGE
     verilate = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", " ".join(MAKE_FLAGS), *flags,
-                "--top-module", top, "-f", filelist, "--Mdir", obj, "-o", "sim"]
+                "--top-module", top, "-f", filelist, *coverage, "--Mdir", obj, "-o", "sim"]
     log = os.path.join(obj, "build.log")
     busy = 0.0
     with open(log, "w") as handle:
@@ -200,15 +205,24 @@ def build(cores, root, bench, base=None, priority=0.0):
 
 
 # RUN
+def coverage_file(root, test):
+    return os.path.join(root, "build", "sim", "cov", test["name"] + ".dat")
+
+
 def run_test(cores, root, test, binary, timeout, priority=0.0):
     seed = 1
     for arg in test["plusargs"]:
         match = re.match(r"\+seed=(\d+)", arg)
         if match:
             seed = int(match.group(1))
-    command = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", *test["plusargs"]]
     log = os.path.join(root, "build", "sim", "logs", test["name"] + ".log")
+    data = coverage_file(root, test)
     os.makedirs(os.path.dirname(log), exist_ok=True)
+    os.makedirs(os.path.dirname(data), exist_ok=True)
+    if os.path.exists(data):
+        os.remove(data)
+    command = [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+               f"+verilator+coverage+file+{data}", *test["plusargs"]]
     threads = bench_flags(root, test["bench"])[2]
     with cores.take(threads, threads, priority):
         begin = time.time()
@@ -359,6 +373,141 @@ def report(tests, futures, session):
     return failed
 
 
+# COVERAGE
+COVERAGE_DIR = os.path.join(ROOT, "build", "coverage")
+EXCLUSIONS = os.path.join(ROOT, "dv", "cover", "exclusions.txt")
+COVERAGE_TARGET = 90.0
+
+
+def read_points(path):
+    """The points of a verilator_coverage data file as (fields, count)."""
+    points = []
+    with open(path, encoding="latin-1") as handle:
+        for line in handle:
+            match = re.match(r"C '(.*)' (\d+)$", line.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_exclusions():
+    """(file, first line, last line, kinds, reason) of every exclusion; a row without a reason
+    stops the check."""
+    rows = []
+    with open(EXCLUSIONS) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split(None, 3)
+            if len(fields) < 4 or not re.fullmatch(r"\d+(-\d+)?", fields[1]):
+                sys.exit(f"{EXCLUSIONS}:{number}: expected file, lines, kinds and a reason")
+            first, _, last = fields[1].partition("-")
+            rows.append((fields[0], int(first), int(last or first), fields[2].split(","),
+                         fields[3].strip()))
+    return rows
+
+
+def excluded(rows, kind, path, line):
+    return any(path == row[0] and row[1] <= line <= row[2] and kind in row[3] for row in rows)
+
+
+def line_numbers(spec):
+    for part in spec.split(","):
+        first, _, last = part.partition("-")
+        if first.isdigit():
+            yield from range(int(first), int(last or first) + 1)
+
+
+def check_coverage(tests, results):
+    """Merges the data of the passing tests, prints the RTL's line and branch figures and the
+    cover points, and returns the number of failed checks."""
+    failures = 0
+    inputs = []
+    for test in tests:
+        if (test["xfail"] or not results[test["name"]]["passed"]
+                or "--hierarchical" in bench_flags(ROOT, test["bench"])[0]):
+            continue
+        data = coverage_file(ROOT, test)
+        if os.path.exists(data):
+            inputs.append(data)
+        else:
+            print(f"COVERAGE FAIL no data from {test['name']}")
+            failures += 1
+    if not inputs:
+        print("COVERAGE FAIL no data")
+        return failures + 1
+    os.makedirs(COVERAGE_DIR, exist_ok=True)
+    merged = os.path.join(COVERAGE_DIR, "merged.dat")
+    result = subprocess.run(["verilator_coverage", "--write", merged, *inputs], cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0 or not os.path.exists(merged):
+        print(f"COVERAGE FAIL verilator_coverage\n{result.stdout}{result.stderr}")
+        return failures + 1
+    subprocess.run(["verilator_coverage", "--write-info", os.path.join(COVERAGE_DIR, "merged.info"),
+                    merged], cwd=ROOT, capture_output=True)
+
+    # Lines and branches of the RTL, each counted once over all instances and benches
+    exclusions = read_exclusions()
+    lines = collections.defaultdict(int)
+    branches = collections.defaultdict(int)
+    covers = collections.defaultdict(int)
+    used = set()
+    for fields, count in read_points(merged):
+        path = fields.get("f", "")
+        kind = fields.get("t")
+        if path.startswith("dv/cover/") and kind in ("user", "covergroup"):
+            module = fields.get("page", "").split("/", 1)[-1]
+            # The hierarchy below the bound instance names the point in every instance
+            name = re.sub(r"^.*?\.u_cover_\w+\.", "", fields.get("h", ""))
+            covers[f"{module}.{name}"] += count
+            used.add(module)
+            continue
+        if not path.startswith("rtl/") or kind not in ("line", "branch"):
+            continue
+        for number in line_numbers(fields.get("S", "")):
+            if not excluded(exclusions, "line", path, number):
+                lines[(path, number)] += count
+        if kind == "branch":
+            number = int(fields["l"])
+            if excluded(exclusions, "branch", path, number):
+                used.add(("excluded", path, number))
+            else:
+                branches[(path, number, fields.get("n"), fields.get("o"))] += count
+
+    with open(os.path.join(COVERAGE_DIR, "missed.txt"), "w") as handle:
+        for key in sorted(key for key in lines if not lines[key]):
+            handle.write(f"line {key[0]}:{key[1]}\n")
+        for key in sorted(key for key in branches if not branches[key]):
+            handle.write(f"branch {key[0]}:{key[1]} column {key[2]} {key[3]}\n")
+    for name, table in (("lines", lines), ("branches", branches)):
+        hit = sum(1 for count in table.values() if count)
+        percent = 100.0 * hit / len(table) if table else 0.0
+        verdict = "PASS" if percent >= COVERAGE_TARGET else "FAIL"
+        failures += verdict == "FAIL"
+        print(f"COVERAGE {verdict} RTL {name} {percent:.1f} % ({hit} of {len(table)}, "
+              f"target {COVERAGE_TARGET:.0f} %)")
+
+    # Cover points of the test plan, each hit at least once
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "cover", "*.sv"))):
+        with open(path) as handle:
+            for module in re.findall(r"^module\s+(\w+)", handle.read(), re.M):
+                if module not in used:
+                    print(f"COVERAGE FAIL {module} was bound into no bench that ran")
+                    failures += 1
+    missed = sorted(name for name, count in covers.items() if not count)
+    verdict = "FAIL" if missed or not covers else "PASS"
+    failures += not covers
+    print(f"COVERAGE {verdict} cover points: {len(covers) - len(missed)} of {len(covers)} hit")
+    for name in missed:
+        print(f"COVERAGE FAIL cover point not hit: {name}")
+    failures += len(missed)
+    print(f"COVERAGE merged {len(inputs)} runs into {os.path.relpath(merged, ROOT)}, "
+          f"missed lines and branches in {os.path.relpath(COVERAGE_DIR, ROOT)}/missed.txt")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", default="", help="regular expression on test names")
@@ -367,6 +516,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--xfail-limit", type=int, default=XFAIL_LIMIT,
                         help="seconds after which a row marked xfail is stopped")
+    parser.add_argument("--coverage", action="store_true",
+                        help="merge the tests' coverage and check it against the targets")
+    parser.add_argument("--merge-only", action="store_true",
+                        help="with --coverage, take the data of the last run instead of running")
     args = parser.parse_args()
 
     if args.list:
@@ -378,10 +531,37 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    if args.coverage and not args.merge_only:
+        skipped = [test for test in tests
+                   if "--hierarchical" in bench_flags(ROOT, test["bench"])[0]]
+        tests = [test for test in tests if test not in skipped]
+        if skipped:
+            print(f"COVERAGE {len(skipped)} rows of hierarchical benches not run, "
+                  "because those benches are built without coverage")
+
     begin = time.time()
-    with concurrent.futures.ThreadPoolExecutor(2 * len(tests) + 8) as pool:
-        session = Session(Cores(args.jobs), pool, args.timeout, xfail_limit=args.xfail_limit)
-        failed = report(tests, start(session, tests), session)
+    if args.merge_only:
+        # A test counts as passed where its log of the last run says so
+        results = {}
+        for test in tests:
+            log = os.path.join(ROOT, "build", "sim", "logs", test["name"] + ".log")
+            text = open(log, errors="replace").read() if os.path.exists(log) else ""
+            results[test["name"]] = dict(passed="TEST PASSED" in text and "%Error" not in text
+                                         and "Assertion failed" not in text)
+        failed = 0
+        for test in tests:
+            if not test["xfail"] and not results[test["name"]]["passed"]:
+                print(f"COVERAGE FAIL {test['name']} did not pass in the last run")
+                failed += 1
+    else:
+        with concurrent.futures.ThreadPoolExecutor(2 * len(tests) + 8) as pool:
+            session = Session(Cores(args.jobs), pool, args.timeout, xfail_limit=args.xfail_limit)
+            futures = start(session, tests)
+            failed = report(tests, futures, session)
+            results = {name: future.result() for name, future in futures.items()}
+    if args.coverage:
+        failed += check_coverage(tests, results)
+        print(f"{failed} coverage and test checks failed")
     print(f"{time.time() - begin:.0f} s on {args.jobs} cores")
     return 0 if failed == 0 else 1
 

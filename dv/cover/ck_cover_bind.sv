@@ -1,0 +1,71 @@
+bind ck_router ck_cover_router u_cover_router (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .route_cfg   (route_cfg),
+    .in_valid    (in_valid),
+    .in_flit     (in_flit),
+    .out_valid   (out_valid),
+    .out_flit    (out_flit),
+    .out_ready   (out_ready),
+    .take        (take),
+    .bid         (bid),
+    .credit_state(credit_state)
+);
+
+bind ck_link ck_cover_link u_cover_link (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .sync      (sync),
+    .info      (info),
+    .pwr       (pwr),
+    .evt       (evt),
+    .lp_sent   (lp_sent),
+    .lp_ctl    (lp_ctl),
+    .region_due(region_due)
+);
+
+bind ck_link_rx ck_cover_link_rx u_cover_link_rx (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .link_up      (link_up),
+    .in_packet    (in_packet),
+    .evt_crc_error(evt_crc_error)
+);
+
+bind ck_pwr ck_cover_pwr u_cover_pwr (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .state(state)
+);
+
+bind ck_inject ck_cover_inject u_cover_inject (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .axi_req      (axi_req),
+    .axi_rsp      (axi_rsp),
+    .inj_valid    (inj_valid),
+    .inj_flit     (inj_flit),
+    .sconn_reset  (sconn_reset),
+    .rx_resp_valid(rx_resp_valid),
+    .rx_resp      (rx_resp)
+);
+
+bind ck_eject ck_cover_eject u_cover_eject (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .axi_req(axi_req),
+    .axi_rsp(axi_rsp)
+);
+
+bind ck_eject_trk ck_cover_tracker #(.CNT_W(CNT_W)) u_cover_tracker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .free_count(free_count)
+);
+
+bind ck_csr ck_cover_csr u_cover_csr (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .apb_req(apb_req),
+    .apb_rsp(apb_rsp)
+);

@@ -1,0 +1,54 @@
+module ck_cover_link
+  import ck_pkg::*;
+  import ck_link_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input ck_rx_sync_t  sync,
+    input ck_rx_info_t  info,
+    input ck_link_pwr_t pwr,
+    input ck_link_evt_t evt,
+    input logic         lp_sent,
+    input ck_ctl_e      lp_ctl,
+    input logic         region_due
+);
+
+  localparam int unsigned WAKE_WINDOW = 128;  // two ACK loops after the link is up again
+
+  logic [$clog2(WAKE_WINDOW+1)-1:0] since_wake;
+  logic                             waking;
+  logic [7:0]                       ctl_seen;
+
+  // The words sent first after a wake are those a replay resends, so the wake counts until they
+  // have had two ACK loops to be acknowledged
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_wake <= '1;
+    else if (pwr.state == PWR_WAKE) since_wake <= '0;
+    else if (since_wake != '1) since_wake <= since_wake + 1'b1;
+  end
+
+  assign waking = pwr.state == PWR_WAKE || since_wake < WAKE_WINDOW;
+
+  // LINK-CONTROL WORDS RECEIVED
+  always_comb begin
+    ctl_seen = '0;
+    if (info.ctl_valid) ctl_seen[info.ctl] = 1'b1;
+    if (sync.valid && sync.train) ctl_seen[CTL_TRAIN] = 1'b1;
+  end
+
+  c_carrier: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_CARRIER]);
+  c_nak: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_NAK]);
+  c_replay: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_REPLAY]);
+  c_train: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_TRAIN]);
+  c_lp_req: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_LP_REQ]);
+  c_lp_ack: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_LP_ACK]);
+  c_lp_nak: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_LP_NAK]);
+  c_lp_cancel: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_LP_CANCEL]);
+
+  // LOW POWER
+  c_replay_during_wake: cover property (@(posedge clk) disable iff (!rst_n)
+      evt.replay && waking);
+  c_lp_req_with_region_due: cover property (@(posedge clk) disable iff (!rst_n)
+      lp_sent && lp_ctl == CTL_LP_REQ && region_due);
+
+endmodule
