@@ -24,6 +24,8 @@ rtl/link/ck_link_tx.sv
 rtl/link/ck_link.sv
 rtl/pwr/ck_pwr.sv
 rtl/ni/ck_csr_counter.sv
+rtl/ni/ck_csr_conn.sv
+rtl/ni/ck_csr_count.sv
 rtl/ni/ck_csr.sv
 rtl/ni/ck_inject_pkg.sv
 rtl/ni/ck_inject_cmdq.sv
@@ -36,6 +38,9 @@ rtl/ni/ck_inject.sv
 rtl/ni/ck_eject_rx.sv
 rtl/ni/ck_eject_trk.sv
 rtl/ni/ck_eject_wr.sv
+rtl/ni/ck_eject_acct.sv
+rtl/ni/ck_eject_release.sv
+rtl/ni/ck_eject_resp.sv
 rtl/ni/ck_eject_msg.sv
 rtl/ni/ck_eject.sv
 rtl/top/ck_icn.sv
