@@ -41,6 +41,7 @@ OPERATORS = [
     ("minus_to_plus", r"(?<=\w)\s-\s(?=\w)", " + "),
     ("drop_invert", r"~(?=[A-Za-z_(])", ""),
 ]
+MAX_WAIVERS = 2
 CONTROL = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\bvalid\b|\bready\b|grant|state|_n\b")
 
 
@@ -99,14 +100,14 @@ def draw():
                  if line and not line.startswith("#")]
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     taken = {(row["file"], row["old"]) for row in rows}
-    for unit, share, test, *files in units:
+    for unit, share, test, *_ in units:
         share = int(share)
         held = collections.Counter(row["class"] for row in rows if row["unit"] == unit)
         wanted = {"control": (share + 1) // 2 - held["control"], "data": share // 2 - held["data"]}
         if sum(held.values()) >= share:
             continue
         pool = {"control": [], "data": []}
-        for path in files:
+        for path in unit_files(unit):
             with open(os.path.join(ROOT, path)) as handle:
                 body = handle.read().split("// ASSERTIONS")[0].splitlines()
             for number, line in enumerate(body, 1):
@@ -131,66 +132,148 @@ def draw():
     print(f"{len(rows)} mutants in {os.path.relpath(TABLE, ROOT)}")
 
 
-def locate(row, lines):
-    """Finds the row's old text where line numbers have moved; returns the line and a note."""
+def unit_files(unit, root=ROOT):
+    """The unit's files in units.tsv, each a path or a glob, and a leading ! leaves one out."""
+    def expand(patterns):
+        return {os.path.relpath(path, root) for pattern in patterns
+                for path in glob.glob(os.path.join(root, pattern))}
+
+    with open(UNITS) as handle:
+        for line in handle.read().splitlines():
+            fields = line.split("\t")
+            if line and not line.startswith("#") and fields[0] == unit:
+                keep = expand(field for field in fields[3:] if not field.startswith("!"))
+                drop = expand(field[1:] for field in fields[3:] if field.startswith("!"))
+                return sorted(keep - drop)
+    return []
+
+
+def same_text(line, old):
+    """Equal but for white space, which Verible may realign when a neighbour changes."""
+    return line.split() == old.split()
+
+
+def locate(row, root=ROOT):
+    """Finds the row's old text, first in its own file and then in the other files of its
+    unit, where a file was split. Returns the file, the line and a note of any move."""
     recorded = int(row["line"])
-    if 0 < recorded <= len(lines) and lines[recorded - 1].strip() == row["old"]:
-        return recorded, ""
-    matches = [number for number, line in enumerate(lines, 1) if line.strip() == row["old"]]
-    if not matches:
-        return None, "line gone"
-    nearest = min(matches, key=lambda number: abs(number - recorded))
-    if len(matches) > 1:
-        return nearest, (f"line {recorded} moved, {len(matches)} matches, took the nearest "
-                         f"at {nearest}")
-    return nearest, f"line {recorded} moved to {nearest}"
+    own = os.path.join(root, row["file"])
+    lines = open(own).read().splitlines() if os.path.exists(own) else []
+    if 0 < recorded <= len(lines) and same_text(lines[recorded - 1], row["old"]):
+        return row["file"], recorded, ""
+    matches = [number for number, line in enumerate(lines, 1) if same_text(line, row["old"])]
+    if matches:
+        nearest = min(matches, key=lambda number: abs(number - recorded))
+        if len(matches) > 1:
+            return row["file"], nearest, (f"line {recorded} moved, {len(matches)} matches, "
+                                          f"took the nearest at {nearest}")
+        return row["file"], nearest, f"line {recorded} moved to {nearest}"
+
+    # Split files: the text must stand exactly once in the rest of the unit.
+    found = []
+    for path in unit_files(row["unit"], root):
+        if path == row["file"]:
+            continue
+        with open(os.path.join(root, path)) as handle:
+            found += [(path, number) for number, line in enumerate(handle.read().splitlines(), 1)
+                      if same_text(line, row["old"])]
+    if len(found) == 1:
+        path, number = found[0]
+        return path, number, f"moved from {row['file']}:{recorded} to {path}:{number}"
+    if found:
+        places = ", ".join(f"{path}:{number}" for path, number in found)
+        return None, None, f"ambiguous, the old text stands at {places}"
+    return None, None, "line gone"
 
 
-def run_one(session, row, tests, baseline):
-    copy = os.path.join(WORK, row["id"])
-    shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-    path = os.path.join(copy, row["file"])
-    with open(path) as handle:
+def apply(row, dest):
+    """Copies the repository to dest with the row's fault applied; returns the file, line and
+    note of locate, with a file of None where the old text was not found once."""
+    shutil.rmtree(dest, ignore_errors=True)
+    shutil.copytree(ROOT, dest, ignore=shutil.ignore_patterns("build", ".git"))
+    path, number, note = locate(row, dest)
+    if path is None:
+        return path, number, note
+    with open(os.path.join(dest, path)) as handle:
         lines = handle.read().splitlines(keepends=True)
-    number, note = locate(row, lines)
-    if number is None:
-        return "line gone", note
-    row["line"] = str(number)
     index = number - 1
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
+    with open(os.path.join(dest, path), "w") as handle:
         handle.writelines(lines)
-
-    test = tests.get(row["test"])
-    if test is None:
-        return "no such test", note
-    priority = session.test_estimate(test)
-    if session.binary(test["bench"], priority + session.build_estimate(test["bench"])) is None:
-        return "baseline build failed", note
-    binary, _, _ = run_tests.build(session.cores, copy, test["bench"],
-                                   base=run_tests.bench_dir(ROOT, test["bench"]),
-                                   priority=priority + session.build_estimate(test["bench"]))
-    if binary is None:
-        return "build failed", note
-
-    # A fault counts as killed only where the unmodified design passes the same test.
-    timeout = session.timeout
-    if row["test"] in baseline:
-        result = baseline[row["test"]].result()
-        if not result["passed"]:
-            return "baseline fails its test", note
-        timeout = max(120, 5 * result["seconds"])
-    elif row["test"] in session.durations:
-        timeout = max(120, 5 * session.durations[row["test"]])
-    result = run_tests.run_test(session.cores, copy, test, binary, timeout, priority)
-    if result["timeout"]:
-        return "wall-clock timeout", note
-    return ("survived" if result["passed"] else "killed"), note
+    return path, number, note
 
 
-def run(ids, jobs, with_tests):
+def run_one(session, row, tests, baseline, names=None):
+    """Applies the row to a copy and runs it against its test, or against each named test;
+    returns the outcome of each test and the note of locate."""
+    names = names or [row["test"]]
+    copy = os.path.join(WORK, row["id"])
+    path, number, note = apply(row, copy)
+    if path is None:
+        return {name: "line gone" if note == "line gone" else "ambiguous" for name in names}, note
+    row["file"], row["line"] = path, str(number)
+
+    binaries = {}
+    outcomes = {}
+    for name in names:
+        test = tests.get(name)
+        if test is None:
+            outcomes[name] = "no such test"
+            continue
+        priority = session.test_estimate(test)
+        bench = test["bench"]
+        if session.binary(bench, priority + session.build_estimate(bench)) is None:
+            outcomes[name] = "baseline build failed"
+            continue
+        if bench not in binaries:
+            binaries[bench] = run_tests.build(session.cores, copy, bench,
+                                              base=run_tests.bench_dir(ROOT, bench),
+                                              priority=priority + session.build_estimate(bench))[0]
+        if binaries[bench] is None:
+            outcomes[name] = "build failed"
+            continue
+
+        # A fault counts as killed only where the unmodified design passes the same test.
+        timeout = session.timeout
+        if name in baseline:
+            result = baseline[name].result()
+            if not result["passed"]:
+                outcomes[name] = "baseline fails its test"
+                continue
+            timeout = max(120, 5 * result["seconds"])
+        elif name in session.durations:
+            timeout = max(120, 5 * session.durations[name])
+        result = run_tests.run_test(session.cores, copy, test, binaries[bench], timeout, priority)
+        if result["timeout"]:
+            outcomes[name] = "wall-clock timeout"
+        else:
+            outcomes[name] = "survived" if result["passed"] else "killed"
+    return outcomes, note
+
+
+def proof(row):
+    """The proof file that the row's waiver names, where one exists."""
+    for word in row.get("waiver", "").replace("(", " ").replace(")", " ").replace(",", " ").split():
+        if word.endswith(".sby") and os.path.exists(os.path.join(ROOT, word)):
+            return word
+    return None
+
+
+def side(cores, name, command):
+    """Runs one command of .ci/run on the same cores as the tests, ahead of them. NAME:N asks
+    for N cores. Its output goes to build/ci/NAME.log and its exit code is returned."""
+    name, _, count = name.partition(":")
+    log = os.path.join(ROOT, "build", "ci", name + ".log")
+    os.makedirs(os.path.dirname(log), exist_ok=True)
+    with cores.take(int(count or 1), int(count or 1), priority=float("inf")) as granted:
+        with open(log, "w") as handle:
+            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=handle,
+                                    stderr=subprocess.STDOUT, env=dict(os.environ, JOBS=str(granted)))
+    return result.returncode
+
+
+def run(ids, jobs, with_tests, also=()):
     table = read_table()
     rows = [row for row in table if not ids or row["id"] in ids]
     if not rows:
@@ -203,19 +286,32 @@ def run(ids, jobs, with_tests):
         # Without the tests, the benches of the last make test serve as the baseline.
         session = run_tests.Session(run_tests.Cores(jobs), pool, 900, keep_builds=not with_tests,
                                     xfail_limit=run_tests.XFAIL_LIMIT)
+        sides = {name: pool.submit(side, session.cores, name, command)
+                 for name, command in (entry.split("=", 1) for entry in also)}
         baseline = run_tests.start(session, list(tests.values())) if with_tests else {}
         outcomes = [pool.submit(run_one, session, row, tests, baseline) for row in rows]
         if with_tests:
             tests_failed = run_tests.report(list(tests.values()), baseline, session)
         outcomes = [future.result() for future in outcomes]
+        for name, future in sides.items():
+            name = name.partition(":")[0]
+            print(f"{name} exited with {future.result()}, output in build/ci/{name}.log")
 
-    passed = failed = known = 0
-    for row, (outcome, moved) in zip(rows, outcomes):
+    # A survivor passes where a proof in make formal shows it equivalent, or on one of at most
+    # two waivers.
+    passed = failed = known = waived = 0
+    for row, (results, moved) in zip(rows, outcomes):
+        outcome = results[row["test"]]
         note = f" ({moved})" if moved else ""
         if outcome == "killed":
             passed += 1
-        elif outcome == "survived" and row.get("waiver"):
+        elif outcome == "survived" and proof(row):
             passed += 1
+            note += f" (equivalent, proved by {proof(row)} in make formal)"
+        elif outcome == "survived" and row.get("waiver"):
+            waived += 1
+            passed += waived <= MAX_WAIVERS
+            failed += waived > MAX_WAIVERS
             note += f" (waived: {row['waiver']})"
         elif outcome == "survived" and row.get("open"):
             known += 1
@@ -225,22 +321,92 @@ def run(ids, jobs, with_tests):
         print(f"{row['id']} {row['unit']:10} {row['file']}:{row['line']} {outcome}{note}")
 
     # Moved lines are written back, so the table follows the design.
-    if any(moved and outcome != "line gone" for outcome, moved in outcomes):
+    if any(moved and not moved.startswith(("line gone", "ambiguous")) for _, moved in outcomes):
         write_table(table)
+    if waived > MAX_WAIVERS:
+        print(f"{waived} survivors are waived, more than the {MAX_WAIVERS} allowed")
     print(f"{known} survivors listed as known issues")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and tests_failed == 0 else 1
 
 
+def find(ident, pattern, jobs):
+    """Runs one row against every test that matches, to find a test that kills it."""
+    rows = [row for row in read_table() if row["id"] == ident]
+    if not rows:
+        sys.exit(f"no row {ident}")
+    tests = {test["name"]: test for test in run_tests.all_tests(pattern)}
+    with concurrent.futures.ThreadPoolExecutor(2 * len(tests) + 8) as pool:
+        session = run_tests.Session(run_tests.Cores(jobs), pool, 900, keep_builds=True,
+                                    xfail_limit=run_tests.XFAIL_LIMIT)
+        results, moved = run_one(session, rows[0], tests, {}, sorted(tests))
+    for name, outcome in results.items():
+        print(f"{ident} {name} {outcome}")
+    killers = [name for name, outcome in results.items() if outcome == "killed"]
+    print(f"{ident} is killed by {', '.join(killers) if killers else 'no test that matched'}")
+    return 0 if killers else 1
+
+
+def refresh(drop_gone):
+    """Finds every row in the current design without building, writes moves back, and with
+    drop_gone takes rows whose line is gone out of the table."""
+    table = read_table()
+    kept = []
+    gone = 0
+    for row in table:
+        path, number, note = locate(row)
+        if path is None:
+            gone += 1
+            print(f"{row['id']} {row['unit']:10} {row['file']}:{row['line']} {note}"
+                  + (", taken out of the table" if drop_gone and note == "line gone" else ""))
+            if drop_gone and note == "line gone":
+                continue
+        elif note:
+            print(f"{row['id']} {row['unit']:10} {note}")
+            row["file"], row["line"] = path, str(number)
+        kept.append(row)
+    write_table(kept)
+    print(f"{len(kept)} rows in {os.path.relpath(TABLE, ROOT)}, {gone} not found")
+    return 0 if gone == 0 or drop_gone else 1
+
+
+def apply_command(ident, dest):
+    rows = [row for row in read_table() if row["id"] == ident]
+    if not rows:
+        sys.exit(f"no row {ident}")
+    path, number, note = apply(rows[0], os.path.abspath(dest))
+    if path is None:
+        sys.exit(f"{ident}: {note}")
+    print(f"{ident} applied to {os.path.join(dest, path)}:{number}" + (f" ({note})" if note else ""))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["draw", "run"])
-    parser.add_argument("ids", nargs="*", help="rows to run, all when none are given")
+    parser.add_argument("command", choices=["draw", "run", "locate", "find", "apply"],
+                        help="draw rows, run them, find them in the design without building, "
+                        "run one against several tests, or write a copy with one applied")
+    parser.add_argument("ids", nargs="*", help="rows to run, all when none are given; for find "
+                        "and apply one row, and for apply the folder of the copy after it")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--with-tests", action="store_true",
                         help="also run every test, on the same cores, as the baseline")
+    parser.add_argument("--tests", default="", help="with find, a regular expression on test names")
+    parser.add_argument("--also", action="append", default=[], metavar="NAME[:CORES]=COMMAND",
+                        help="with run, a command to run first on the same cores, with JOBS in "
+                        "its environment")
+    parser.add_argument("--drop-gone", action="store_true",
+                        help="with locate, take rows whose line is gone out of the table")
     args = parser.parse_args()
-    return draw() if args.command == "draw" else run(args.ids, args.jobs, args.with_tests)
+    if args.command == "draw":
+        return draw()
+    if args.command == "locate":
+        return refresh(args.drop_gone)
+    if args.command == "find":
+        return find(args.ids[0], args.tests, args.jobs)
+    if args.command == "apply":
+        return apply_command(args.ids[0], args.ids[1])
+    return run(args.ids, args.jobs, args.with_tests, args.also)
 
 
 if __name__ == "__main__":
