@@ -153,6 +153,21 @@ def same_text(line, old):
     return line.split() == old.split()
 
 
+def occurrences(row):
+    """Lines of the row's old text in its file as of the last commits of the table where its
+    line held that text, or None."""
+    log = subprocess.run(["git", "log", "-n", "20", "--format=%H", "--", TABLE], cwd=ROOT,
+                         capture_output=True, text=True)
+    for commit in log.stdout.split():
+        show = subprocess.run(["git", "show", f"{commit}:{row['file']}"], cwd=ROOT,
+                              capture_output=True, text=True)
+        lines = show.stdout.splitlines()
+        numbers = [number for number, line in enumerate(lines, 1) if same_text(line, row["old"])]
+        if show.returncode == 0 and int(row["line"]) in numbers:
+            return numbers
+    return None
+
+
 def locate(row, root=ROOT):
     """Finds the row's old text, first in its own file and then in the other files of its
     unit, where a file was split. Returns the file, the line and a note of any move."""
@@ -162,12 +177,18 @@ def locate(row, root=ROOT):
     if 0 < recorded <= len(lines) and same_text(lines[recorded - 1], row["old"]):
         return row["file"], recorded, ""
     matches = [number for number, line in enumerate(lines, 1) if same_text(line, row["old"])]
+    if len(matches) == 1:
+        return row["file"], matches[0], f"line {recorded} moved to {matches[0]}"
     if matches:
-        nearest = min(matches, key=lambda number: abs(number - recorded))
-        if len(matches) > 1:
-            return row["file"], nearest, (f"line {recorded} moved, {len(matches)} matches, "
-                                          f"took the nearest at {nearest}")
-        return row["file"], nearest, f"line {recorded} moved to {nearest}"
+        # Take the same occurrence as in the file where the table was last written, where it
+        # has as many, or else the nearest.
+        before = occurrences(row)
+        if before and len(before) == len(matches):
+            found = matches[before.index(recorded)]
+        else:
+            found = min(matches, key=lambda number: abs(number - recorded))
+        return row["file"], found, (f"line {recorded} moved, {len(matches)} matches, "
+                                    f"took {found}")
 
     # Split files: the text must stand exactly once in the rest of the unit.
     found = []
