@@ -1168,8 +1168,8 @@ asks its PHY for low power, and the router's units of that port stop their clock
 the port wakes it through the PHY handshake, and the link retrains before it carries flits again.
 Host ports have no handshake. Their router units stop their clocks when the port and the network
 interface have been idle for the same count. The allocators stop their clocks while no port has
-demand and every input is empty. ``ck_pwr``, ``ck_csr``, the link's power control and the PHY
-sideband stay clocked.
+demand and every input is empty. ``ck_pwr`` and ``ck_csr`` stay clocked, and the PHY sideband
+reaches each link's clock gate directly.
 
 ``PWR_IDLE`` of zero, the reset value, disables low power. Values 1 to 15 act as 16, so one-cycle
 pulses of the router and the interface settle before a clock stops. Writing zero while ports are
@@ -1439,8 +1439,13 @@ work in that cycle, so raising it never lags demand.
 - ``pwr_ctl.ram_sleep`` puts the link's replay buffer SRAM to sleep while the port is in state
   LOW, when the buffer holds nothing unacknowledged. It has no effect in other states. The input
   buffer banks sleep inside the router while ``in_empty[p]`` is high and ``port_clk_en[p]`` low.
-- Inside ``ck_link`` the receive and transmit datapaths, the replay buffer included, stop their
-  clock while the port is in state LOW.
+- Inside ``ck_link`` one gate stops the clock of the whole link, its power control included. It
+  closes once the port has been in state LOW for three cycles, so that the pulses of the last
+  words have ended, and only while the link has no cause to wake. It opens in the cycle in which
+  a wake cause appears (demand, ``wake_det``, ``lp_ack`` low or a credit change due), in any
+  cycle in which ``rx_free_valid`` is high or the link's enable bit is clear, and while an event
+  or credit pulse is still high. The link's outputs, ``lp_req`` and ``pwr.state`` among them,
+  hold while it is closed. The handshake and wake timer counts only in the states that read it.
 
 ``ck_icn`` gates the clocks of ``ck_inject`` and ``ck_eject`` through one ``ck_clock_gate``
 each. A unit's clock runs while its ``idle`` is low and in every cycle in which an input brings

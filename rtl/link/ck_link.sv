@@ -33,16 +33,36 @@ module ck_link
     output ck_link_evt_t evt
 );
 
-  // DATAPATH CLOCK
-  // Nothing in the receive and transmit datapaths changes while the PHY is in low power, so their
-  // clock stops there. Bring-up, credits and the power control keep the free clock.
-  logic datapath_clk;
+  // LINK CLOCK
+  // The whole link, its power control included, runs on a clock that stops in low power. The
+  // stop waits until the PHY has been in low power for three cycles, so the pulses of the last
+  // words have ended. Every cause of a wake, a free from the input buffer, a cleared enable and
+  // a pulse still high open the gate in the cycle they appear, so the edge that acts on them is
+  // never lost.
+  localparam int unsigned SETTLE_W = 2;
 
-  ck_clock_gate u_datapath_gate (
+  logic                core_clk;
+  logic                core_clk_en;
+  logic                lp_asleep;
+  logic                parked;
+  logic [SETTLE_W-1:0] low_age;
+  logic                output_pending;
+
+  always_ff @(posedge core_clk or negedge rst_n) begin
+    if (!rst_n) low_age <= '0;
+    else if (pwr.state != PWR_LOW) low_age <= '0;
+    else if (low_age != '1) low_age <= low_age + 1'b1;
+  end
+
+  assign parked         = lp_asleep && low_age == '1;
+  assign output_pending = evt != '0 || tx_credit != '0;
+  assign core_clk_en    = !parked || !enable || rx_free_valid || output_pending;
+
+  ck_clock_gate u_core_gate (
       .clk        (clk),
-      .enable     (pwr.state != PWR_LOW),
+      .enable     (core_clk_en),
       .test_enable(1'b0),
-      .gated_clk  (datapath_clk)
+      .gated_clk  (core_clk)
   );
 
   // RECEIVER
@@ -74,7 +94,7 @@ module ck_link
   ck_link_rx #(
       .CFG(CFG)
   ) u_rx (
-      .clk            (datapath_clk),
+      .clk            (core_clk),
       .rst_n          (rst_n),
       .active         (state == LINK_TRAIN || state == LINK_UP),
       .link_up        (state == LINK_UP),
@@ -98,7 +118,7 @@ module ck_link
 
   // BRING-UP
   ck_link_train u_train (
-      .clk            (clk),
+      .clk            (core_clk),
       .rst_n          (rst_n),
       .enable         (enable),
       .lock           (phy_rx.lock),
@@ -127,7 +147,7 @@ module ck_link
   ck_credit_cnt_t local_count;
 
   ck_link_credit u_credit (
-      .clk         (clk),
+      .clk         (core_clk),
       .rst_n       (rst_n),
       .free_valid  (rx_free_valid),
       .free_vc     (rx_free_vc),
@@ -159,7 +179,7 @@ module ck_link
   ck_link_tx #(
       .CFG(CFG)
   ) u_tx (
-      .clk            (datapath_clk),
+      .clk            (core_clk),
       .rst_n          (rst_n),
       .state          (state),
       .fresh          (fresh),
@@ -206,7 +226,7 @@ module ck_link
   assign link_idle = tx_idle && rx_idle && !tx_valid && !rx_free_valid;
 
   ck_link_lp u_lp (
-      .clk       (clk),
+      .clk       (core_clk),
       .rst_n     (rst_n),
       .link_state(state),
       .link_idle (link_idle),
@@ -231,7 +251,8 @@ module ck_link
       .tx_empty  (tx_empty),
       .train_hold(lp_train_hold),
       .enter_low (lp_enter),
-      .exit_low  (lp_exit)
+      .exit_low  (lp_exit),
+      .asleep    (lp_asleep)
   );
 
   // STATUS AND EVENTS
@@ -239,7 +260,7 @@ module ck_link
   logic       retrain_q;
   logic       partner_reset_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge core_clk or negedge rst_n) begin
     if (!rst_n) begin
       lost_packet_pending <= '0;
       retrain_q           <= 1'b0;
@@ -321,6 +342,12 @@ module ck_link
     pwr.state == PWR_LOW |-> !rx_valid && !phy_tx.valid && !info.region_valid && !info.ctl_valid);
   a_low_not_up :
   assert property (@(posedge clk) disable iff (!rst_n) pwr.state == PWR_LOW |-> state == LINK_LOW);
+
+  // A stopped core drives nothing that a reader could take as a new word, flit or credit.
+  a_parked_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !core_clk_en |-> !rx_valid && !tx_ready && !tx_restart && !tx_load && !phy_tx.valid
+        && !info.region_valid && !info.ctl_valid && !info.seq_valid && !sync.valid && !nak_request);
 `endif
 
 endmodule

@@ -33,7 +33,8 @@ module ck_link_lp
     // BRING-UP
     output logic             train_hold,  // lock loss belongs to the handshake
     output logic             enter_low,   // UP to LOW at the next edge
-    output logic             exit_low     // LOW to TRAIN at the next edge
+    output logic             exit_low,    // LOW to TRAIN at the next edge
+    output logic             asleep       // in low power with no cause to wake
 );
 
   ck_lp_state_e                  state;
@@ -120,6 +121,12 @@ module ck_link_lp
   assign wake_now = pwr_ctl.wake || wake_seen || wake_det || region_due;
   assign waking_timeout = timer == LP_TIMER_W'(WAKE_LIMIT - 1);
 
+  // The timer counts only in the states that read it, so it is still in low power and in normal
+  // operation.
+  logic timer_running;
+
+  assign timer_running = state inside {LP_ASK, LP_HOLD, LP_ENTER, LP_WAKE, LP_RETRAIN};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state           <= LP_OFF;
@@ -143,7 +150,7 @@ module ck_link_lp
         word_sent  <= 1'b1;
       end
       if (!pwr_ctl.request) refuse_block <= 1'b0;
-      if (timer != '1) timer <= timer + 1'b1;
+      if (timer_running && timer != '1) timer <= timer + 1'b1;
 
       if (got_request) answer_number <= got_arg;
       if (send_taken && send_ctl == CTL_LP_REQ) request_number <= send_arg;
@@ -356,6 +363,7 @@ module ck_link_lp
   assign tx_quiet    = state == LP_COMMIT || probe_quiet;
   assign train_hold  = state inside {LP_ASK, LP_HOLD, LP_COMMIT};
   assign ram_sleep   = pwr_ctl.ram_sleep && state == LP_SLEEP;
+  assign asleep      = state == LP_SLEEP && lp_ack && !wake_now;
 
   always_comb begin
     pwr            = '0;
