@@ -7,7 +7,7 @@ BUILD := build
 TESTS ?=
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(FILELIST)
 
-.PHONY: all lint test elab formal mutants mutants-draw model synth power torus clean
+.PHONY: all lint test elab formal mutants mutants-draw model synth power pnr gate torus clean
 
 all: lint elab test
 
@@ -48,6 +48,17 @@ synth:
 	set -o pipefail; LIB_FILES="$$($(FLOW) -s print-LIB_FILES | sed 's/^LIB_FILES: //')" \
 	  NETLIST=$(NETLIST) SDC_FILE=syn/constraints.sdc PATHS_FILE=$(BUILD)/synth/paths.rpt \
 	  sta -no_splash -exit syn/report.tcl | tee $(BUILD)/synth/report.txt
+
+# LAYOUT
+# The block is far past the size the flow can lay out here, so each run takes one unit at full
+# size, chosen by UNIT. doc/flow.rst lists the units that are laid out.
+UNIT ?= ck_pwr
+PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
+  UNIT=$(UNIT) NUM_CORES=$(or $(NUM_CORES),2)
+
+pnr:
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_pnr_report run
 
 # POWER
 # Activity of node 4 of a 2 x 2 x 2 torus, where all six links of a node are connected: uniform

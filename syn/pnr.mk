@@ -1,0 +1,40 @@
+export PLATFORM       = asap7
+export DESIGN_HOME_CK := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# One unit of ck_icn at its full size, chosen by UNIT.
+UNIT ?= ck_pwr
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export VERILOG_FILES   = $(addprefix $(DESIGN_HOME_CK)/,$(shell cat $(DESIGN_HOME_CK)/rtl/ck_icn.f)) \
+                         $(DESIGN_HOME_CK)/syn/asap7_blackbox.sv
+export VERILOG_DEFINES = -D CK_ASAP7_MACROS -D CK_ASAP7_CELLS
+export SDC_FILE        = $(DESIGN_HOME_CK)/syn/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000
+export SYNTH_MEMORY_MAX_BITS = 65536
+export ADDER_MAP_FILE =
+
+# MACROS AND CORNERS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export CORNER  = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+# Units with wide ports get a larger core, so their pins fit around it.
+CORE_UTIL ?= 40
+export CORE_UTILIZATION = $(CORE_UTIL)
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2
+export HOLD_SLACK_MARGIN = 5
+export SETUP_SLACK_MARGIN = 0
