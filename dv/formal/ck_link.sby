@@ -1,20 +1,15 @@
 [tasks]
 bmc
-bmc_yices
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 16
-bmc_yices: mode bmc
-bmc_yices: depth 16
 cover: mode cover
-cover: depth 24
+cover: depth 20
 
 [engines]
-bmc: smtbmc bitwuzla
-bmc_yices: smtbmc yices
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS --top ck_link_formal ck_pkg.sv ck_link_pkg.sv ck_link_crc_zero.sv ck_ram_1rw.sv ck_link_credit.sv ck_link_tx.sv ck_link_rx.sv ck_link_formal.sv
