@@ -87,10 +87,25 @@ $(POWER)/sim/sim: $(POWER_SOURCES)
 	  > $(POWER)/build.log 2>&1 || (tail -20 $(POWER)/build.log; false)
 
 # FORMAL
-# Equivalence of planted fault M21 by k-induction, and a cover that shows the two copies differ.
+# The proofs of dv/formal, three at a time, each task named file.task, and the equivalence of
+# planted fault M21 by k-induction with a cover that shows the two copies differ. A task passes
+# only when sby reports PASS, so a failed, undecided or broken proof fails the target.
+FORMAL_TASKS := ck_link.bmc ck_link.cover ck_eject.bmc ck_eject.cover \
+  ck_swalloc.prove ck_swalloc.cover ck_vcalloc.bmc ck_vcalloc.cover ck_escape_ring.prove \
+  ck_escape_ring.cover
+FORMAL_JOBS ?= 3
+
 formal:
 	mkdir -p $(BUILD)/formal
-	sby -f --prefix $(BUILD)/formal/nak_reset dv/link_unit/nak_reset.sby
+	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -k $(addprefix formal-,$(FORMAL_TASKS) nak_reset)
+
+formal-nak_reset:
+	set -o pipefail; sby -f --prefix $(BUILD)/formal/nak_reset dv/link_unit/nak_reset.sby \
+	  | grep -E 'summary|DONE'
+
+formal-%:
+	set -o pipefail; sby -f --prefix $(BUILD)/formal/$(basename $*) \
+	  dv/formal/$(basename $*).sby $(subst .,,$(suffix $*)) | grep -E 'summary|DONE'
 
 # TORUS
 torus:
