@@ -8,6 +8,11 @@ read_sdc $env(SDC_FILE)
 source [file join [file dirname [info script]] units.tcl]
 
 set period [sta::time_ui_sta [get_property [get_clocks clk] period]]
+set registers [all_registers -cells]
+array set is_register {}
+foreach cell $registers {
+  set is_register([get_full_name $cell]) 1
+}
 set missing {}
 array set power {}
 array set macro_leakage {}
@@ -34,24 +39,122 @@ proc annotate {pin activity duty} {
   sta::set_power_pin_activity $pin [expr {$activity / $period}] $duty
 }
 
-# Power of each unit, from the largest instances that belong to one unit.
+# Power class of a leaf cell: RAM macro, clock gate, register or latch, or other logic.
+proc cell_class {cell} {
+  global is_register
+  set ref [get_property $cell ref_name]
+  if {[string match fakeram* $ref]} {
+    return macro
+  }
+  if {[string match ICG* $ref]} {
+    return gate
+  }
+  if {[info exists is_register([get_full_name $cell])]} {
+    return sequential
+  }
+  return combinational
+}
+
+# Power of each unit by class, from the largest instances that belong to one unit.
 proc add_unit_power {inst case} {
   global unit_power
   set iter [$inst child_iterator]
   while {[$iter has_next]} {
     set child [$iter next]
     set name [get_full_name $child]
-    if {[get_property $child is_hierarchical] && ![unit_decided $name]} {
-      add_unit_power $child $case
+    if {[get_property $child is_hierarchical]} {
+      if {![unit_decided $name]} {
+        add_unit_power $child $case
+      } else {
+        add_leaf_power $child $case [unit_of $name]
+      }
       continue
     }
-    set key "$case,[unit_of $name]"
-    if {![info exists unit_power($key)]} {
-      set unit_power($key) 0.0
-    }
-    set unit_power($key) [expr {$unit_power($key) + [lindex [sta::instance_power $child [sta::cmd_scene]] 3]}]
+    add_cell_power $child $case [unit_of $name]
   }
   $iter finish
+}
+
+proc add_leaf_power {inst case unit} {
+  set iter [$inst child_iterator]
+  while {[$iter has_next]} {
+    set child [$iter next]
+    if {[get_property $child is_hierarchical]} {
+      add_leaf_power $child $case $unit
+    } else {
+      add_cell_power $child $case $unit
+    }
+  }
+  $iter finish
+}
+
+proc add_cell_power {cell case unit} {
+  global unit_power
+  set key "$case,$unit,[cell_class $cell]"
+  if {![info exists unit_power($key)]} {
+    set unit_power($key) 0.0
+  }
+  set unit_power($key) [expr {$unit_power($key) + [lindex [sta::instance_power $cell [sta::cmd_scene]] 3]}]
+}
+
+# A flop is gated at idle when the activity that reaches its clock pin through the clock gates is
+# below 1 % of the free clock's.
+proc find_gated_flops {} {
+  global registers period flops gated missing
+  set free_rate [expr {2.0 / $period}]
+  set clock_pins 0
+  foreach cell $registers {
+    if {[string match fakeram* [get_property $cell ref_name]]} {
+      continue
+    }
+    set unit [unit_of [get_full_name $cell]]
+    if {![info exists flops($unit)]} {
+      set flops($unit) 0
+      set gated($unit) 0
+    }
+    incr flops($unit)
+    foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+      if {![get_property $pin is_register_clock]} {
+        continue
+      }
+      incr clock_pins
+      if {[lindex [get_property $pin activity] 0] < 0.01 * $free_rate} {
+        incr gated($unit)
+      }
+      break
+    }
+  }
+  if {$clock_pins == 0} {
+    lappend missing "clock activity of the flops"
+  }
+}
+
+# A macro is asleep at idle when its wrapper's sleep input is high over the whole idle window.
+proc find_sleeping_macros {} {
+  global registers signal macro_count asleep_count asleep_leakage missing
+  set macro_count 0
+  set asleep_count 0
+  set asleep_leakage 0.0
+  foreach cell $registers {
+    if {![string match fakeram* [get_property $cell ref_name]]} {
+      continue
+    }
+    incr macro_count
+    set wrapper [rtl_name $cell]
+    regsub {\.g_[0-9a-z]+\.u_macro$} $wrapper "" wrapper
+    if {![info exists signal($wrapper.sleep)]} {
+      lappend missing "sleep activity of $wrapper"
+      continue
+    }
+    lassign $signal($wrapper.sleep) activity duty
+    if {$activity == 0 && $duty >= 0.9999} {
+      incr asleep_count
+      set asleep_leakage [expr {$asleep_leakage + [lindex [sta::instance_power $cell [sta::cmd_scene]] 2]}]
+    }
+  }
+  if {$macro_count == 0} {
+    lappend missing "macros"
+  }
 }
 
 # POWER PER ACTIVITY
@@ -65,7 +168,6 @@ foreach {name file} $env(ACTIVITY) {
   close $input
 
   set found 0
-  set registers [all_registers -cells]
   foreach cell $registers {
     set rtl [rtl_name $cell]
     if {[string match fakeram* [get_property $cell ref_name]]} {
@@ -116,6 +218,10 @@ foreach {name file} $env(ACTIVITY) {
   foreach key [array names unit_power $name,*] {
     set unit_total [expr {$unit_total + $unit_power($key)}]
   }
+  if {$name eq "idle"} {
+    find_gated_flops
+    find_sleeping_macros
+  }
   if {[string is double -strict $power($name)] && abs($unit_total - $power($name)) > 0.01 * $power($name)} {
     lappend missing "$name power per unit (sums to [format %.3f [expr {$unit_total * 1e3}]] mW)"
   }
@@ -148,20 +254,68 @@ foreach name {load idle} {
     [expr {100.0 * $macro_leakage($name) / $power($name)}] $rate($name)]
 }
 
-puts "\nPower per unit (mW), largest at load first"
-puts [format "%-16s %8s %8s" unit load idle]
+puts "\nPower per unit (mW) by class: sequential, clock gate, combinational and macro"
+puts [format "%-14s %29s   %29s %7s %7s" "" "load" "idle" "" "gated"]
+puts [format "%-14s %7s %7s %7s %7s   %7s %7s %7s %7s %7s %7s" unit seq gate comb macro seq gate \
+  comb macro flops idle]
 set units {}
 foreach key [array names unit_power load,*] {
-  lappend units [list [string range $key 5 end] $unit_power($key)]
-}
-foreach entry [lsort -real -decreasing -index 1 $units] {
-  set unit [lindex $entry 0]
-  set idle 0.0
-  if {[info exists unit_power(idle,$unit)]} {
-    set idle $unit_power(idle,$unit)
+  lassign [split $key ,] case unit class
+  if {[lsearch -exact $units $unit] < 0} {
+    lappend units $unit
   }
-  puts [format "%-16s %8s %8s" $unit [milliwatts [lindex $entry 1]] [milliwatts $idle]]
 }
+proc unit_sum {case unit} {
+  global unit_power
+  set sum 0.0
+  foreach key [array names unit_power $case,$unit,*] {
+    set sum [expr {$sum + $unit_power($key)}]
+  }
+  return $sum
+}
+set order {}
+foreach unit $units {
+  lappend order [list $unit [unit_sum load $unit]]
+}
+set all_flops 0
+set all_gated 0
+foreach entry [lsort -real -decreasing -index 1 $order] {
+  set unit [lindex $entry 0]
+  set row [list $unit]
+  foreach case {load idle} {
+    foreach class {sequential gate combinational macro} {
+      set value 0.0
+      if {[info exists unit_power($case,$unit,$class)]} {
+        set value $unit_power($case,$unit,$class)
+      }
+      lappend row [milliwatts $value]
+    }
+  }
+  set count 0
+  set share "-"
+  if {[info exists flops($unit)] && $flops($unit) > 0} {
+    set count $flops($unit)
+    set share [format "%.1f%%" [expr {100.0 * $gated($unit) / $count}]]
+    incr all_flops $count
+    incr all_gated $gated($unit)
+  }
+  lappend row $count $share
+  puts [format "%-14s %7s %7s %7s %7s   %7s %7s %7s %7s %7s %7s" {*}$row]
+}
+puts [format "flops gated at idle: %d of %d (%.1f%%)" $all_gated $all_flops \
+  [expr {100.0 * $all_gated / max(1, $all_flops)}]]
+
+# OUTSIDE THE MODEL
+set macro_each [expr {$macro_leakage(idle) / max(1, $macro_count)}]
+set cells_idle [expr {$power(idle) - [lindex $groups(idle) 19]}]
+set idle_awake [expr {$power(idle) - $asleep_leakage}]
+puts [format "\nStandard cells alone at idle: %s mW, %.1f%% of the power at load" \
+  [milliwatts $cells_idle] [expr {100.0 * $cells_idle / $power(load)}]]
+puts "\nOutside OpenSTA's model: the ASAP7 fakeram libraries give every macro a fixed leakage"
+puts [format "(%.1f uW here) whatever its state, so a macro asleep still shows it. Without the leakage" \
+  [expr {$macro_each * 1e6}]]
+puts [format "of the %d of %d macros asleep over the whole idle window, idle is %s mW, %.1f%% of load." \
+  $asleep_count $macro_count [milliwatts $idle_awake] [expr {100.0 * $idle_awake / $power(load)}]]
 
 puts [format "\nidle / load: %.1f%% (target at most 10%%)" [expr {100.0 * $ratio}]]
 if {$ratio > 0.10} {
