@@ -1251,6 +1251,8 @@ module ck_top_tb;
     check_first_command(1);
   endtask
 
+`include "dv/top/ck_top_power_tests.svh"
+
   // MAIN
   initial begin
     // Drive the resets high first, so that their fall is an edge for the asynchronous reset.
@@ -1336,6 +1338,7 @@ module ck_top_tb;
       "node_reset": test_node_reset();
       "idle_resume": test_idle_resume();
       "power_off": test_power_off();
+      "power_gates": test_power_gates();
       "rts_burst": test_rts_burst();
       default: fail($sformatf("unknown test %s", test));
     endcase
