@@ -1,6 +1,7 @@
 // One cusk-ICN, built once and instantiated at every node of the torus.
 module ck_torus_dut
   import ck_pkg::*;
+  import ck_torus_probe_pkg::*;
 (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -14,7 +15,8 @@ module ck_torus_dut
     input  ck_axi_rsp_t                axi_rsp,
     input  ck_apb_req_t                apb_req,
     output ck_apb_rsp_t                apb_rsp,
-    output logic                       irq
+    output logic                       irq,
+    output ck_probe_t                  probe
 );
   /*verilator hier_block*/
 
@@ -46,5 +48,11 @@ module ck_torus_dut
       .apb_rsp(apb_rsp),
       .irq    (irq)
   );
+
+`ifdef CK_TORUS_DUMP
+  assign probe = '0;
+`else
+  assign probe = u_icn.u_probe.probe;
+`endif
 
 endmodule

@@ -3,13 +3,15 @@ module ck_torus_node
   import ck_pkg::*;
   import ck_ref_pkg::*;
   import ck_torus_pkg::*;
+  import ck_torus_probe_pkg::*;
 (
     input  logic                       clk,
     input  logic                       rst_n,
     input  int unsigned                node_index,
     output ck_phy_tx_t [NUM_LINKS-1:0] phy_tx,
     input  ck_phy_rx_t [NUM_LINKS-1:0] phy_rx,
-    output logic                       irq
+    output logic                       irq,
+    output ck_probe_t                  probe
 );
 
   ck_cmd_req_t     cmd_req;
@@ -46,7 +48,8 @@ module ck_torus_node
       .axi_rsp(axi_rsp),
       .apb_req(apb_req),
       .apb_rsp(apb_rsp),
-      .irq    (irq)
+      .irq    (irq),
+      .probe  (probe)
   );
 
   // HOST MODELS

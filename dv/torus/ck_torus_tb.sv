@@ -3,6 +3,7 @@ module ck_torus_tb;
   import ck_pkg::*;
   import ck_ref_pkg::*;
   import ck_torus_pkg::*;
+  import ck_torus_probe_pkg::*;
 
   // One build serves every torus of up to NODES nodes. The size is chosen at run time, and
   // nodes beyond it stay in reset with their links unused.
@@ -10,6 +11,7 @@ module ck_torus_tb;
 
   localparam int unsigned RELEASE_LIMIT = 6;  // edges from reset release to a held access
   localparam int unsigned NUM_RINGS = 6 * MAX_NODES;
+  localparam int unsigned IBUF_FLITS = 192;  // per input, the specification's
 
   // SIZE
   int unsigned X;
@@ -68,6 +70,11 @@ module ck_torus_tb;
   longint unsigned wall_start;
   bit memory_check;
   bit memory_checked[NODES];
+
+  // STALL PROBES
+  bit breakdown;
+  ck_probe_t probes[NODES];
+  longint unsigned credit_waits[NUM_LINKS][3];  // VC-cycles: all, room downstream, slots full too
 
   // CLOCK AND WATCHDOGS
   initial begin
@@ -191,7 +198,8 @@ module ck_torus_tb;
         .node_index(n),
         .phy_tx    (phy_tx[n]),
         .phy_rx    (phy_rx[n]),
-        .irq       (irq[n])
+        .irq       (irq[n]),
+        .probe     (probes[n])
     );
 
     for (genvar d = 0; d < 3; d++) begin : g_dim
@@ -273,6 +281,32 @@ module ck_torus_tb;
         end
       end
       esc.check(cycle);
+    end
+  end
+
+  // CREDIT WAITS AGAINST DOWNSTREAM ROOM
+  // A VC that waits on credits is compared with the input buffer it feeds. Room for a maximum
+  // packet there means the packet slot credits, not the flits, held the packet back.
+  always @(posedge clk) begin
+    if (breakdown && model != null) begin
+      for (int n = 0; n < N; n++) begin
+        for (int l = 0; l < NUM_LINKS; l++) begin
+          int unsigned waits;
+          int unsigned partner;
+          int unsigned free_flits;
+          if (!links_used[l]) continue;
+          waits = $countones(probes[n].credit_wait[l]);
+          if (waits == 0) continue;
+          partner = l % 2 == 0 ? plus_of[n][l/2] : minus_of[n][l/2];
+          free_flits = IBUF_FLITS - int'(probes[partner].held_flits[l^1]);
+          credit_waits[l][0] += waits;
+          if (free_flits >= MAX_PKT_FLITS) begin
+            credit_waits[l][1] += waits;
+            if (probes[partner].used_slots[l^1] >= 8'(CK_CFG_DEFAULT.ibuf_credits))
+              credit_waits[l][2] += waits;
+          end
+        end
+      end
     end
   end
 
@@ -521,6 +555,8 @@ module ck_torus_tb;
     for (int n = 0; n < NODES; n++) node_present[n] = n < N;
     for (int d = 0; d < 3; d++) dim_used[d] = DIMS[d] > 1;
     adaptive = $test$plusargs("adaptive");
+    breakdown = $test$plusargs("breakdown");
+    credit_waits = '{default: 0};
     phy_error_one_in = 0;
     void'($urandom(seed));
     wall_start = wall_clock();

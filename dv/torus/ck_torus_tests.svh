@@ -75,6 +75,8 @@ typedef struct {
   logic [31:0] port[NODES][NUM_PORTS][3];  // flit_out, escape_entry, stall
   longint unsigned host[NODES][5];
   longint unsigned cycle;
+  ck_probe_t probe[NODES];
+  longint unsigned credit[NUM_LINKS][3];
 } ck_torus_sample_t;
 
 task automatic sample(output ck_torus_sample_t snap);
@@ -86,6 +88,8 @@ task automatic sample(output ck_torus_sample_t snap);
   end
   snap.cycle = cycle;
   snap.host = host_activity;
+  snap.probe = probes;
+  snap.credit = credit_waits;
   for (int n = 0; n < N; n++) begin
     for (int l = 0; l < NUM_LINKS; l++) snap.link_flits[n][l] = monitors[n*NUM_LINKS+l].flits;
   end
@@ -163,6 +167,115 @@ function automatic void load_report(input ck_torus_sample_t first, input ck_toru
   end
 endfunction
 
+// STALL BREAKDOWN
+// Cycles in which a head packet waits at a router input, by what kept it there, as a share of
+// all cycles and the mean over nodes. Sending means the input is joined to an output and reads
+// a flit, so only the other columns are throughput lost at that input.
+function automatic real probe_delta(input ck_torus_sample_t first, input ck_torus_sample_t last,
+                                    input int unsigned n, input int p, input int unsigned index);
+  if (p < 0) return real'(32'(last.probe[n].node[index] - first.probe[n].node[index]));
+  return real'(32'(last.probe[n].port[p][index] - first.probe[n].port[p][index]));
+endfunction
+
+function automatic void breakdown_report(input ck_torus_sample_t first,
+                                         input ck_torus_sample_t last);
+  string names[NUM_PORTS] = '{"X+", "X-", "Y+", "Y-", "Z+", "Z-", "H0", "H1"};
+  real cycles;
+  real total[IN_COUNTERS];
+  cycles = real'(last.cycle - first.cycle);
+  foreach (total[k]) total[k] = 0.0;
+  $display("stall breakdown per router input, %% of cycles, mean over nodes");
+  $display("  port  waiting  granted  sending  send-stalled  no-VC  lost-SA  out-joined  out-held  hold-rule  clock-off  other");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    real value[IN_COUNTERS];
+    if (p < NUM_LINKS && !links_used[p]) continue;
+    foreach (value[k]) begin
+      value[k] = 0.0;
+      for (int n = 0; n < N; n++) value[k] += probe_delta(first, last, n, p, k);
+      value[k] = value[k] / real'(N) / cycles;
+      if (p < NUM_LINKS) total[k] += value[k];
+    end
+    $display("  %-4s %8.1f %8.1f %8.1f %13.1f %6.1f %8.1f %11.1f %9.1f %10.1f %10.1f %6.1f", names[p],
+             100.0 * value[IN_WAITING], 100.0 * value[IN_GRANTED], 100.0 * value[IN_SENDING],
+             100.0 * value[IN_SEND_STALLED], 100.0 * value[IN_NO_VC], 100.0 * value[IN_LOST],
+             100.0 * value[IN_JOINED], 100.0 * value[IN_HELD], 100.0 * value[IN_HOLD_RULE],
+             100.0 * value[IN_CLOCK_OFF], 100.0 * value[IN_OTHER]);
+  end
+  begin
+    real links;
+    links = real'($countones(links_used));
+    $display("  %-4s %8.1f %8.1f %8.1f %13.1f %6.1f %8.1f %11.1f %9.1f %10.1f %10.1f %6.1f", "link",
+             100.0 * total[IN_WAITING] / links, 100.0 * total[IN_GRANTED] / links,
+             100.0 * total[IN_SENDING] / links, 100.0 * total[IN_SEND_STALLED] / links,
+             100.0 * total[IN_NO_VC] / links, 100.0 * total[IN_LOST] / links,
+             100.0 * total[IN_JOINED] / links, 100.0 * total[IN_HELD] / links,
+             100.0 * total[IN_HOLD_RULE] / links, 100.0 * total[IN_CLOCK_OFF] / links,
+             100.0 * total[IN_OTHER] / links);
+  end
+
+  // Heads without an output VC
+  $display("heads without an output VC per input, mean per cycle, by the VC they need");
+  $display("  port  dateline  adaptive  escape  escape-entry  eject  choice-pending");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    real value[IN_COUNTERS];
+    if (p < NUM_LINKS && !links_used[p]) continue;
+    for (int k = VC_DATELINE; k <= VC_CHOICE; k++) begin
+      value[k] = 0.0;
+      for (int n = 0; n < N; n++) value[k] += probe_delta(first, last, n, p, k);
+      value[k] = value[k] / real'(N) / cycles;
+    end
+    $display("  %-4s %9.3f %9.3f %7.3f %13.3f %6.3f %15.3f", names[p], value[VC_DATELINE],
+             value[VC_ADAPTIVE], value[VC_ESCAPE], value[VC_ESCAPE_ENTRY], value[VC_EJECT],
+             value[VC_CHOICE]);
+  end
+
+  // Credit waits against the room downstream
+  $display("VCs waiting on credits per output link, mean per cycle, and the share with a maximum packet free downstream (all %0d packet slots in use)",
+           CK_CFG_DEFAULT.ibuf_credits);
+  for (int l = 0; l < NUM_LINKS; l++) begin
+    real waits;
+    real room;
+    real full;
+    if (!links_used[l]) continue;
+    waits = real'(last.credit[l][0] - first.credit[l][0]);
+    room = real'(last.credit[l][1] - first.credit[l][1]);
+    full = real'(last.credit[l][2] - first.credit[l][2]);
+    $display("  %s: %0.3f, %0.1f %% (%0.1f %%)", names[l], waits / real'(N) / cycles,
+             waits == 0.0 ? 0.0 : 100.0 * room / waits, waits == 0.0 ? 0.0 : 100.0 * full / waits);
+  end
+
+  // Host side per node
+  $display("per node: injected flits per cycle, AXI read beats %%, no read out %%, reads at limit %%, command head waiting on window, host room, message table %%, rendezvous waiting for CTS, NACKs sent, packet waiting on host input credit %%, adaptive hops dropped to escape %%");
+  begin
+    real sum[NODE_COUNTERS];
+    foreach (sum[k]) sum[k] = 0.0;
+    for (int n = 0; n < N; n++) begin
+      real value[NODE_COUNTERS];
+      real hops;
+      foreach (value[k]) begin
+        value[k] = probe_delta(first, last, n, -1, k);
+        sum[k] += value[k];
+      end
+      hops = value[NODE_ADAPTIVE_HOPS] + value[NODE_ESCAPE_DROPS];
+      $display("  node %2d: %5.3f %6.1f %5.1f %5.1f %6.1f %5.1f %5.1f %6.2f %5.0f %5.1f %6.2f", n,
+               value[NODE_INJECT_FLITS] / cycles, 100.0 * value[NODE_READ_BEATS] / cycles,
+               100.0 * value[NODE_READS_NONE] / cycles, 100.0 * value[NODE_READS_FULL] / cycles,
+               100.0 * value[NODE_CMD_WINDOW] / cycles, 100.0 * value[NODE_CMD_ROOM] / cycles,
+               100.0 * value[NODE_CMD_TABLE] / cycles, value[NODE_CTS_WAITING] / cycles,
+               value[NODE_NACKS], 100.0 * value[NODE_INJECT_CREDIT] / cycles,
+               hops == 0.0 ? 0.0 : 100.0 * value[NODE_ESCAPE_DROPS] / hops);
+    end
+    $display("  mean   : %5.3f %6.1f %5.1f %5.1f %6.1f %5.1f %5.1f %6.2f %5.0f %5.1f %6.2f",
+             sum[NODE_INJECT_FLITS] / N / cycles, 100.0 * sum[NODE_READ_BEATS] / N / cycles,
+             100.0 * sum[NODE_READS_NONE] / N / cycles, 100.0 * sum[NODE_READS_FULL] / N / cycles,
+             100.0 * sum[NODE_CMD_WINDOW] / N / cycles, 100.0 * sum[NODE_CMD_ROOM] / N / cycles,
+             100.0 * sum[NODE_CMD_TABLE] / N / cycles, sum[NODE_CTS_WAITING] / N / cycles,
+             sum[NODE_NACKS] / N, 100.0 * sum[NODE_INJECT_CREDIT] / N / cycles,
+             sum[NODE_ADAPTIVE_HOPS] + sum[NODE_ESCAPE_DROPS] == 0.0 ? 0.0 :
+             100.0 * sum[NODE_ESCAPE_DROPS] / (sum[NODE_ADAPTIVE_HOPS] + sum[NODE_ESCAPE_DROPS]));
+  end
+endfunction
+
 task automatic measure(input int unsigned cycles, output real share);
   real per_node;
   longint unsigned flits;
@@ -183,6 +296,7 @@ task automatic measure(input int unsigned cycles, output real share);
            start, start + cycles, flits, model.delivered_flits[0], model.delivered_flits[1],
            per_node, 100.0 * share);
   load_report(first, last);
+  if (breakdown) breakdown_report(first, last);
 endtask
 
 task automatic test_load();

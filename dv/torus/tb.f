@@ -7,6 +7,7 @@ dv/common/ck_axi_mem.sv
 dv/common/ck_apb_host.sv
 dv/common/ck_cmd_bfm.sv
 dv/torus/ck_torus_pkg.sv
+dv/torus/ck_torus_probe.sv
 dv/torus/ck_torus_dut.sv
 dv/torus/ck_torus_node.sv
 dv/torus/ck_torus_tb.sv

@@ -1,0 +1,317 @@
+// Stall probes of one node, bound into ck_icn and read by the torus testbench's load report.
+package ck_torus_probe_pkg;
+  import ck_pkg::*;
+
+  // Per router input. The first group splits the cycles in which a head packet waits, one cause
+  // a cycle. The second counts heads without an output VC, one per VC and cycle, by the kind of
+  // VC they need.
+  typedef enum int unsigned {
+    IN_WAITING,
+    IN_GRANTED,
+    IN_SENDING,        // joined, a flit read
+    IN_SEND_STALLED,   // joined, no flit read
+    IN_NO_VC,
+    IN_LOST,           // lost switch allocation
+    IN_JOINED,         // output joined to another input
+    IN_HELD,           // output held for another input
+    IN_HOLD_RULE,      // own hold or the old-head rule stops other bids
+    IN_CLOCK_OFF,
+    IN_OTHER,
+    VC_DATELINE,
+    VC_ADAPTIVE,       // no adaptive VC on any productive port, escape entry closed
+    VC_ESCAPE,
+    VC_ESCAPE_ENTRY,
+    VC_EJECT,
+    VC_CHOICE,         // credit present, registered choice not yet made
+    IN_COUNTERS
+  } ck_probe_input_e;
+
+  typedef enum int unsigned {
+    NODE_CYCLES,
+    NODE_INJECT_FLITS,
+    NODE_READ_BEATS,
+    NODE_READS_NONE,     // no AXI read burst outstanding
+    NODE_READS_FULL,     // read bursts at the interface's limit
+    NODE_CMD_WINDOW,     // a queue head waits for its connection window
+    NODE_CMD_ROOM,       // a queue head waits for message room at its host port
+    NODE_CMD_TABLE,      // issue waits for a free message table entry
+    NODE_CTS_WAITING,    // rendezvous messages waiting for a CTS, summed per cycle
+    NODE_NACKS,          // RTS refused here by a full tracker
+    NODE_INJECT_CREDIT,  // packet ready, no credit at its router host input
+    NODE_ADAPTIVE_HOPS,  // adaptive packets sent on adaptive VCs of the links
+    NODE_ESCAPE_DROPS,   // adaptive packets sent on an escape VC
+    NODE_COUNTERS
+  } ck_probe_node_e;
+
+  localparam int unsigned PROBE_COUNT_W = 32;
+
+  typedef logic [PROBE_COUNT_W-1:0] ck_probe_count_t;
+
+  typedef struct packed {
+    logic [NUM_LINKS-1:0][NUM_VCS-1:0] credit_wait;  // per output link, VCs heads wait on
+    logic [NUM_LINKS-1:0][7:0] held_flits;  // per input link, written and not read
+    logic [NUM_LINKS-1:0][7:0] used_slots;  // per input link, packets held
+    ck_probe_count_t [NUM_PORTS-1:0][IN_COUNTERS-1:0] port;
+    ck_probe_count_t [NODE_COUNTERS-1:0] node;
+  } ck_probe_t;
+endpackage
+
+module ck_torus_probe
+  import ck_pkg::*;
+  import ck_torus_probe_pkg::*;
+#(
+    parameter int unsigned ENTRIES   = 64,
+    parameter int unsigned MAX_READS = 8
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    // ROUTER
+    input  ck_bid_t          [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] bid,
+    input  ck_vc_req_t       [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] req,
+    input  ck_grant_t        [NUM_PORTS-1:0]                   grant,
+    input  ck_grant_t        [NUM_PORTS-1:0]                   take,
+    input  ck_credit_state_t [NUM_PORTS-1:0]                   credit_state,
+    input  logic             [NUM_PORTS-1:0]                   in_busy,
+    input  logic             [NUM_PORTS-1:0]                   in_last,
+    input  logic             [NUM_PORTS-1:0]                   in_valid,
+    input  logic             [NUM_PORTS-1:0]                   read_valid,
+    input  logic             [NUM_PORTS-1:0][NUM_VCS-1:0][OCC_W-1:0] occupancy,
+    input  logic             [NUM_PORTS-1:0]                   out_enable,
+    // SWITCH ALLOCATOR
+    input  logic             [NUM_PORTS-1:0]                   out_joined,
+    input  logic             [NUM_PORTS-1:0]                   out_held,
+    input  logic             [NUM_PORTS-1:0]                   hold_valid,  // per input
+    input  ck_grant_t        [NUM_PORTS-1:0]                   hold,
+    input  logic             [NUM_PORTS-1:0]                   hold_start,
+    input  logic             [NUM_PORTS-1:0]                   picked,  // per input, a bid made
+    input  logic             [NUM_PORTS-1:0][NUM_PORTS-1:0]    pick_hot,  // [input][output]
+    input  logic             [NUM_PORTS-1:0][NUM_PORTS-1:0]    out_win,  // [output][input]
+    input  logic             [NUM_PORTS-1:0]                   old_blocked,  // per input
+    input  logic             [NUM_PORTS-1:0][NUM_VCS-1:0]      soon_bid,
+    // INTERFACE
+    input  ck_axi_req_t                                        axi_req,
+    input  ck_axi_rsp_t                                        axi_rsp,
+    input  logic             [3:0]                             cmd_head_valid,
+    input  logic             [3:0]                             cmd_window_ok,
+    input  logic             [3:0]                             cmd_head_host,
+    input  logic             [NUM_HOSTS-1:0]                   msg_room,
+    input  logic                                              issue_valid,
+    input  logic                                              issue_ready,
+    input  logic                                              entry_valid[ENTRIES],
+    input  logic                                              entry_rdv[ENTRIES],
+    input  logic                                              entry_rts_out[ENTRIES],
+    input  logic                                              entry_cts[ENTRIES],
+    input  logic                                              nack_sent,
+    input  logic                                              pkt_valid,
+    input  logic                                              pkt_ready,
+    input  logic                                              pkt_host,
+    input  logic             [NUM_HOSTS-1:0]                   pkt_credit,
+    output ck_probe_t                                          probe
+);
+
+  bit enabled;
+  int unsigned reads_out;
+
+  initial enabled = $test$plusargs("breakdown");
+
+  function automatic bit is_adaptive(input ck_vc_t vc);
+    return ck_vc_kind(vc) == KIND_A0 || ck_vc_kind(vc) == KIND_A1;
+  endfunction
+
+  // Kind of VC a head without an output VC needs, and the output VCs it waits on
+  function automatic ck_probe_input_e head_cause(
+      input ck_route_t route, output logic [NUM_LINKS-1:0][NUM_VCS-1:0] wanted);
+    ck_credit_state_t dor;
+    logic any_adaptive;
+    ck_vc_t vc;
+    wanted = '0;
+    dor = credit_state[route.dor_port];
+    if (route.eject) begin
+      return dor.avail[ck_vc(route.cls, KIND_D0)] ? VC_CHOICE : VC_EJECT;
+    end
+    if (route.adapt_ports != '0) begin
+      any_adaptive = 1'b0;
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (!route.adapt_ports[l]) continue;
+        any_adaptive |= credit_state[l].avail[ck_vc(route.cls, KIND_A0)]
+            || credit_state[l].avail[ck_vc(route.cls, KIND_A1)];
+        wanted[l][ck_vc(route.cls, KIND_A0)] = 1'b1;
+        wanted[l][ck_vc(route.cls, KIND_A1)] = 1'b1;
+      end
+      wanted[route.dor_port][ck_vc(route.cls, KIND_E)] = 1'b1;
+      if (any_adaptive || dor.esc_free[route.cls] == 2'd2) begin
+        wanted = '0;
+        return VC_CHOICE;
+      end
+      return VC_ADAPTIVE;
+    end
+    if (route.dor_kind == KIND_E) begin
+      if (dor.esc_free[route.cls] >= (route.esc_enter ? 2'd2 : 2'd1)) return VC_CHOICE;
+      wanted[route.dor_port][ck_vc(route.cls, KIND_E)] = 1'b1;
+      return route.esc_enter ? VC_ESCAPE_ENTRY : VC_ESCAPE;
+    end
+    vc = ck_vc(route.cls, route.dor_kind);
+    if (dor.avail[vc]) return VC_CHOICE;
+    wanted[route.dor_port][vc] = 1'b1;
+    return VC_DATELINE;
+  endfunction
+
+  // Why a waiting head at a free input was not granted
+  function automatic ck_probe_input_e input_cause(input int unsigned p);
+    logic [NUM_PORTS-1:0] free_outputs;
+    logic [NUM_PORTS-1:0] targets;
+    logic other_open;
+    free_outputs = ~out_joined & ~out_held & out_enable;
+    targets = '0;
+    other_open = 1'b0;
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (!req[p][vc][slot].valid) continue;
+        targets[req[p][vc][slot].out_port] = 1'b1;
+        if (free_outputs[req[p][vc][slot].out_port] && ck_vc_t'(vc) != hold[p].in_vc) other_open = 1'b1;
+      end
+    end
+    if (hold_valid[p]) return other_open ? IN_HOLD_RULE : IN_JOINED;
+    if (hold_start[p]) return IN_JOINED;
+    if (picked[p]) begin
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (!pick_hot[p][o]) continue;
+        if (!out_win[o][p]) return IN_LOST;
+        if (!out_enable[o]) return IN_CLOCK_OFF;
+      end
+      return IN_OTHER;
+    end
+    if (targets == '0) return IN_NO_VC;
+    if (old_blocked[p] && soon_bid[p] != '0) return IN_HOLD_RULE;
+    if ((targets & out_joined) != '0) return IN_JOINED;
+    if ((targets & out_held) != '0) return IN_HELD;
+    if ((targets & ~out_enable) != '0) return IN_CLOCK_OFF;
+    return IN_OTHER;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe <= '0;
+      reads_out <= 0;
+    end else if (enabled) begin
+      ck_probe_t next;
+      next = probe;
+      next.credit_wait = '0;
+
+      // ROUTER INPUTS
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic waiting;
+        ck_probe_input_e cause;
+        waiting = 1'b0;
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          logic [NUM_LINKS-1:0][NUM_VCS-1:0] wanted;
+          if (!bid[p][vc][0].valid) continue;
+          waiting = 1'b1;
+          if (req[p][vc][0].valid) continue;
+          cause = head_cause(bid[p][vc][0].route, wanted);
+          next.port[p][cause] += 1;
+          next.credit_wait |= wanted;
+        end
+        if (waiting) begin
+          next.port[p][IN_WAITING] += 1;
+          if (grant[p].valid) cause = IN_GRANTED;
+          else if (in_busy[p] && !in_last[p]) cause = read_valid[p] ? IN_SENDING : IN_SEND_STALLED;
+          else cause = input_cause(p);
+          next.port[p][cause] += 1;
+        end
+        if (p < NUM_LINKS) begin
+          logic [7:0] slots;
+          slots = '0;
+          for (int vc = 0; vc < NUM_VCS; vc++) slots += 8'(occupancy[p][vc]);
+          next.used_slots[p] = slots;
+          next.held_flits[p] = probe.held_flits[p] + 8'(in_valid[p]) - 8'(read_valid[p]);
+        end
+      end
+
+      // ESCAPE DROPS
+      for (int o = 0; o < NUM_LINKS; o++) begin
+        if (!take[o].valid || !is_adaptive(take[o].in_vc)) continue;
+        if (ck_vc_kind(take[o].out_vc) == KIND_E) next.node[NODE_ESCAPE_DROPS] += 1;
+        else next.node[NODE_ADAPTIVE_HOPS] += 1;
+      end
+
+      // INTERFACE
+      next.node[NODE_CYCLES] += 1;
+      next.node[NODE_INJECT_FLITS] += 32'(in_valid[PORT_H0]) + 32'(in_valid[PORT_H1]);
+      if (axi_rsp.r_valid && axi_req.r_ready) next.node[NODE_READ_BEATS] += 1;
+      if (reads_out == 0) next.node[NODE_READS_NONE] += 1;
+      if (reads_out >= MAX_READS) next.node[NODE_READS_FULL] += 1;
+      reads_out <= reads_out + 32'(axi_req.ar_valid && axi_rsp.ar_ready)
+          - 32'(axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last);
+      if ((cmd_head_valid & ~cmd_window_ok) != '0) next.node[NODE_CMD_WINDOW] += 1;
+      for (int q = 0; q < 4; q++) begin
+        if (cmd_head_valid[q] && cmd_window_ok[q] && !msg_room[cmd_head_host[q]]) begin
+          next.node[NODE_CMD_ROOM] += 1;
+          break;
+        end
+      end
+      if (issue_valid && !issue_ready) next.node[NODE_CMD_TABLE] += 1;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (entry_valid[e] && entry_rdv[e] && entry_rts_out[e] && !entry_cts[e])
+          next.node[NODE_CTS_WAITING] += 1;
+      end
+      if (nack_sent) next.node[NODE_NACKS] += 1;
+      if (pkt_valid && !pkt_ready && !pkt_credit[pkt_host]) next.node[NODE_INJECT_CREDIT] += 1;
+      probe <= next;
+    end
+  end
+
+endmodule
+
+// SIGNALS OBSERVED
+// Every internal name the probes depend on is in this bind. The power build dumps ck_icn and
+// leaves the probes out.
+`ifndef CK_TORUS_DUMP
+bind ck_icn ck_torus_probe #(
+    .ENTRIES  (CFG.xfer_entries),
+    .MAX_READS(CFG.axi_max_reads)
+) u_probe (
+    .clk           (clk),
+    .rst_n         (rst_n_sync),
+    .bid           (u_router.bid),
+    .req           (u_router.vc_req),
+    .grant         (u_router.grant),
+    .take          (u_router.take),
+    .credit_state  (u_router.credit_state),
+    .in_busy       (u_router.in_busy),
+    .in_last       (u_router.in_last),
+    .in_valid      (u_router.in_valid),
+    .read_valid    (u_router.read_valid),
+    .occupancy     (u_router.in_occupancy),
+    .out_enable    (u_router.out_enable),
+    .out_joined    (u_router.u_swalloc.out_joined),
+    .out_held      (u_router.u_swalloc.out_held),
+    .hold_valid    (u_router.u_swalloc.hold_valid),
+    .hold          (u_router.u_swalloc.hold),
+    .hold_start    (u_router.u_swalloc.hold_start),
+    .picked        (u_router.u_swalloc.in_pick_old | u_router.u_swalloc.in_rr_used
+                    | u_router.u_swalloc.in_soon_used),
+    .pick_hot      (u_router.u_swalloc.pick_hot),
+    .out_win       (u_router.u_swalloc.out_win),
+    .old_blocked   (u_router.u_swalloc.chosen_blocked_now),
+    .soon_bid      (u_router.u_swalloc.vc_soon_bid),
+    .axi_req       (axi_req),
+    .axi_rsp       (axi_rsp),
+    .cmd_head_valid(u_inject.u_cmdq.head_valid),
+    .cmd_window_ok (u_inject.head_window_ok),
+    .cmd_head_host (u_inject.head_host),
+    .msg_room      (u_inject.msg_room),
+    .issue_valid   (u_inject.issue_valid),
+    .issue_ready   (u_inject.issue_ready),
+    .entry_valid   (u_inject.u_msg.entry_valid),
+    .entry_rdv     (u_inject.u_msg.entry_rdv),
+    .entry_rts_out (u_inject.u_msg.entry_rts_out),
+    .entry_cts     (u_inject.u_msg.entry_cts),
+    .nack_sent     (eject_evt.nack_sent),
+    .pkt_valid     (u_inject.pkt_valid),
+    .pkt_ready     (u_inject.pkt_ready),
+    .pkt_host      (u_inject.pkt.host),
+    .pkt_credit    (u_inject.u_send.pkt_credit),
+    .probe         ()
+);
+`endif
