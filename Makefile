@@ -103,9 +103,11 @@ formal-nak_reset:
 	set -o pipefail; sby -f --prefix $(BUILD)/formal/nak_reset dv/link_unit/nak_reset.sby \
 	  | grep -E 'summary|DONE'
 
+# Each task has a folder of its own, because tasks that share a prefix also share one status
+# database, which two runs can find locked.
 formal-%:
-	set -o pipefail; sby -f --prefix $(BUILD)/formal/$(basename $*) \
-	  dv/formal/$(basename $*).sby $(subst .,,$(suffix $*)) | grep -E 'summary|DONE'
+	set -o pipefail; sby -f -d $(BUILD)/formal/$* dv/formal/$(basename $*).sby \
+	  $(subst .,,$(suffix $*)) | grep -E 'summary|DONE'
 
 # TORUS
 torus:
