@@ -157,8 +157,9 @@ module ck_link_formal
   // CHANNEL
   // A corrupted word has one sideword bit flipped. The proof runs with the data term of the CRC
   // held at zero, because a solver cannot close the parity of two CRC trees over 256 free bits.
-  // That the CRC turns every error of one to three bits anywhere in the word into a bad word is
-  // shown exhaustively by the crc_distance test, so the link sees the same bad words here.
+  // CRC-32 detects every error of up to three bits in a word of this length, and the
+  // crc_distance test checks exhaustively that none of them makes another kind or sequence
+  // number match, so an error anywhere in the word is seen as the same bad word as here.
   logic         rx_phy_valid;
   ck_phy_word_t rx_phy_word;
 
