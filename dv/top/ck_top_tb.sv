@@ -1251,6 +1251,74 @@ module ck_top_tb;
     check_first_command(1);
   endtask
 
+  // REGISTER ACCESS IN THE FIRST CYCLE
+  // One access per row of the register map, offered on both nodes while they are in reset, with
+  // a reset of both before each row. Arrays take a random entry and the last row is unmapped.
+  localparam int unsigned REG_ROWS = 24;
+  localparam logic [15:0] ROW_BASE[REG_ROWS] = '{
+      16'h000, 16'h004, 16'h008, 16'h00C, 16'h010, 16'h014, 16'h018, 16'h01C, 16'h020, 16'h024,
+      16'h028, 16'h030, 16'h034, 16'h040, 16'h044, 16'h100, 16'h104, 16'h300, 16'h304, 16'h800,
+      16'hA00, 16'hB00, 16'hC00, 16'h02C
+  };
+  localparam logic [31:0] ROW_RESET[REG_ROWS] = '{
+      ID_VALUE, 32'h0, 32'h0001_0101, 32'h0, 32'h0, 32'd4096, 32'h0, 32'h0, 32'h0, 32'h0,
+      32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0,
+      32'h0, 32'h0, 32'h0, 32'h0
+  };
+
+  function automatic logic [15:0] row_address(input int unsigned row);
+    case (ROW_BASE[row])
+      16'h100, 16'h104, 16'h300, 16'h304: return ROW_BASE[row] + 16'(8 * $urandom_range(63));
+      16'h800: return ROW_BASE[row] + 16'(4 * $urandom_range(47));
+      16'hA00, 16'hC00:
+      return ROW_BASE[row] + 16'(16 * $urandom_range(7) + 4 * $urandom_range(2));
+      16'hB00: return ROW_BASE[row] + 16'(4 * $urandom_range(12));
+      default: return ROW_BASE[row];
+    endcase
+  endfunction
+
+  task automatic first_access(input int n, input int unsigned row);
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic        slverr;
+    bit          write_only;
+    bit          unmapped;
+    addr = row_address(row);
+    write_only = ROW_BASE[row] inside {REG_SCONN_RESET, REG_RCONN_RESET};
+    unmapped = row == REG_ROWS - 1;
+    if (n == 0) u_node0.u_apb.access(write_only, addr, '0, 4'hF, data, slverr);
+    else u_node1.u_apb.access(write_only, addr, '0, 4'hF, data, slverr);
+    if (slverr !== unmapped) begin
+      fail($sformatf("node %0d first access at %h: PSLVERR %b", n, addr, slverr));
+    end
+    if (!write_only && data !== ROW_RESET[row]) begin
+      fail($sformatf("node %0d first read at %h gives %h, reset value %h", n, addr, data,
+                     ROW_RESET[row]));
+    end
+    if (cycle - release_cycle[n] > RELEASE_LIMIT) begin
+      fail($sformatf("node %0d access at %h held %0d cycles after reset release", n, addr,
+                     cycle - release_cycle[n]));
+    end
+  endtask
+
+  task automatic test_first_cycle_regs();
+    for (int unsigned row = 0; row < REG_ROWS; row++) begin
+      tb_rst_n   <= 1'b0;
+      node_rst_n <= '0;
+      repeat (5) @(posedge clk);
+      fork
+        first_access(0, row);
+        first_access(1, row);
+        begin
+          repeat (10) @(posedge clk);
+          tb_rst_n   <= 1'b1;
+          node_rst_n <= '1;
+        end
+      join
+      repeat (5) @(posedge clk);
+    end
+  endtask
+
   // MAIN
   initial begin
     // Drive the resets high first, so that their fall is an edge for the asynchronous reset.
@@ -1293,6 +1361,11 @@ module ck_top_tb;
 
     if (test == "first_cycle") begin
       test_first_cycle();
+      finish_test();
+    end
+
+    if (test == "first_cycle_regs") begin
+      test_first_cycle_regs();
       finish_test();
     end
 
