@@ -7,7 +7,7 @@ BUILD := build
 TESTS ?=
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(FILELIST)
 
-.PHONY: all lint test elab formal mutants mutants-draw model synth power pnr gate torus clean
+.PHONY: all lint test elab formal mutants mutants-draw model synth power pnr gate gate-test gate-reset torus clean
 
 all: lint elab test
 
@@ -59,6 +59,40 @@ PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME
 pnr:
 	$(PNR_FLOW) finish
 	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_pnr_report run
+
+# GATE-LEVEL SIMULATION
+# gate-test runs one top-level test with the synthesized netlist of a laid-out unit in place of
+# its RTL in both nodes. The netlist has no CFG parameter, so the one ck_icn passes is dropped
+# (PINNOTFOUND). It was built for the default configuration, which dv/top/tb.f uses.
+# gate-reset resets the netlist of the whole block in Icarus from unknown state.
+GATE := $(BUILD)/gate
+GATE_UNIT ?= ck_link
+GATE_UNIT_NETLIST ?= $(BUILD)/pnr/results/asap7/$(GATE_UNIT)/base/1_2_yosys.v
+GATE_NETLIST ?= $(NETLIST)
+GATE_RUN := +test=single +bytes=8192 +seed=6
+ASAP7_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+SRAM_MODELS := $(wildcard dv/gate/fakeram7_*.v)
+
+gate: gate-test gate-reset
+
+gate-test:
+	mkdir -p $(GATE)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
+	  --timescale 1ns/1ps --x-assign unique --x-initial unique -j 2 \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module ck_top_tb +incdir+dv/common \
+	  $(filter-out %/$(GATE_UNIT).sv,$(shell cat $(FILELIST))) $(shell grep -v '^[-+]' dv/top/tb.f) \
+	  $(GATE_UNIT_NETLIST) $(SRAM_MODELS) $(ASAP7_MODELS) --Mdir $(GATE)/top -o sim \
+	  > $(GATE)/top_build.log 2>&1 || (tail -20 $(GATE)/top_build.log; false)
+	$(GATE)/top/sim +verilator+seed+1 +verilator+rand+reset+2 $(GATE_RUN) > $(GATE)/top.log 2>&1; \
+	  tail -5 $(GATE)/top.log; grep -q "TEST PASSED" $(GATE)/top.log
+
+gate-reset:
+	mkdir -p $(GATE)
+	iverilog -g2012 -s ck_gate_reset_tb -o $(GATE)/reset.vvp dv/gate/ck_gate_reset_tb.sv \
+	  $(SRAM_MODELS) $(ASAP7_MODELS) $(GATE_NETLIST)
+	set -o pipefail; vvp -n $(GATE)/reset.vvp | tee $(GATE)/reset.log
+	grep -q "TEST PASSED" $(GATE)/reset.log
 
 # POWER
 # Activity of node 4 of a 2 x 2 x 2 torus, where all six links of a node are connected: uniform

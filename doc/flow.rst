@@ -42,6 +42,63 @@ We note three limits of timing before placement:
 - ABC buffers a high-fanout net as a serial chain of ``BUFx2`` cells, which adds several hundred
   picoseconds that a placed buffer tree would not.
 
+Layout
+------
+
+``make pnr UNIT=name`` takes one unit of ``ck_icn`` at its full size through the stock OpenROAD
+flow on ASAP7, from synthesis to the routed and extracted layout, under
+``build/pnr/results/asap7/name``. The whole block is about 723,000 cells, far past the roughly
+40,000 that the flow routes here in a few hours, so it is laid out unit by unit. Every run uses
+the same ``syn/pnr.mk`` and the same ``syn/constraints.sdc`` as ``make synth``, with only the top
+module changed. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
+timed in every step after placement. SRAM macros are placed with a 2 um halo. A run takes two
+cores unless ``NUM_CORES`` says otherwise.
+
+``syn/pnr_report.tcl`` loads the final database with its extracted parasitics and prints the
+cells, area, utilisation and the worst setup and hold slack at each corner. The target fails if
+the database, the parasitics, the router's violation count or a slack is missing, if a net with
+two or more pins has no wire, if the router left a DRC violation, if any endpoint is
+unconstrained, or if setup or hold slack is negative at either corner. Fill, tap and decap cells
+are left out of the cell count and the area.
+
+We lay out the units that a chip team would harden alone: the link, the input and output units,
+the two allocators, the crossbar, the interface units, the registers and the power manager. The
+input and output units and the links are the blocks that repeat (eight, eight and six
+instances), so one run of each covers most of the block's area. ``ck_router`` and ``ck_icn`` are
+not laid out whole.
+
+We note some limits of the unit runs:
+
+- A unit's ports stand for wires to its neighbours, so the block's own input and output delays
+  (700 ps maximum, 50 ps minimum) are applied to them. A path that crosses two units in one cycle
+  is therefore timed in neither run. The synthesis of the whole block times such paths before
+  placement.
+- The minimum input delay is taken from an ideal clock edge, so the flow adds hold buffers on
+  inputs that reach a flop through little logic.
+- The results below were measured on the RTL of the day, while the router and interface units
+  were being reworked for timing.
+
+Gate-level simulation
+---------------------
+
+Two checks run on synthesized netlists with the ASAP7 cell models
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and our own models of the SRAM macros in
+``dv/gate``. The macro models follow the pins of the macros' LEF and Liberty views and the
+behaviour of ``ck_ram_1rw``: a read loads the read data on the clock edge, a write leaves it
+unchanged, and an unknown enable, write or address makes the read data (and on a write the
+memory) unknown. ``ck_ram_1rw`` maps to these macros when ``CK_ASAP7_MACROS`` is defined.
+
+- ``make gate-test`` builds the two-node top-level testbench with Verilator, with the netlist of
+  one laid-out unit (``GATE_UNIT``, ``ck_link`` by default) in place of its RTL in both nodes,
+  and runs one test (an 8 KB message, ``top_msg_8k``).
+- ``make gate-reset`` runs the netlist of the whole block from ``make synth`` in Icarus. Every
+  flop and macro starts unknown, the inputs are idle and known, and reset is held for 8 cycles.
+  From the second cycle of reset to 64 cycles after it, the valid and ready outputs of every
+  port, the PHY power request, the AXI and APB handshakes and the interrupt must be known.
+  ``GATE_NETLIST`` names another netlist.
+
+``make gate`` runs both. Neither is part of CI.
+
 Power
 -----
 

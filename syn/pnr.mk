@@ -36,5 +36,9 @@ CORE_UTIL ?= 40
 export CORE_UTILIZATION = $(CORE_UTIL)
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
-export HOLD_SLACK_MARGIN = 5
+# A unit whose inputs reach flops behind two clock gates cannot have its input hold repaired
+# within the flow's buffer limit, so HOLD_MARGIN=-1000 lets such a run finish unrepaired and
+# the report then shows the hold slack it has.
+HOLD_MARGIN ?= 5
+export HOLD_SLACK_MARGIN = $(HOLD_MARGIN)
 export SETUP_SLACK_MARGIN = 0

@@ -88,6 +88,8 @@ and `make pnr`. See Known issues.
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make torus` | the 200,000-cycle 4 x 4 x 2 runs of `dv/torus/long.list` (outside CI) |
 | `make synth` | OpenROAD flow synthesis of the full-size design on ASAP7 with its SRAM macros, then OpenSTA at the slow corner (outside CI) |
+| `make pnr UNIT=name` | OpenROAD flow layout of one unit at full size on ASAP7 at both corners, then a check of its reports (outside CI, see `doc/flow.rst` for the units) |
+| `make gate` | gate-level checks: one top-level test with a unit's netlist, and the whole block's netlist leaving reset from unknown state in Icarus (outside CI) |
 | `make power` | OpenSTA power of the synthesized netlist with simulated activity, loaded and idle (outside CI) |
 | `make model` | rumur models of the link retry, credit and low-power protocol (outside CI) |
 | `.ci/run` | lint, elab, formal, test and mutants, ending with `N passed, N failed` (224 passed, 0 failed on the last run) |
