@@ -42,6 +42,17 @@ We note three limits of timing before placement:
 - ABC buffers a high-fanout net as a serial chain of ``BUFx2`` cells, which adds several hundred
   picoseconds that a placed buffer tree would not.
 
+We timed the ``ck_router`` module of the block's netlist alone, with ``syn/constraints.sdc`` on
+its own ports, to compare with a synthesis of ``ck_router`` alone that had given +615 ps. It
+gives -709 ps on the same path as the whole block, from an output unit's credit state through
+``ck_vcalloc`` and ``ck_swalloc`` to an input buffer's bid (``ck_obuf 110 > ck_vcalloc 804 >
+ck_swalloc 1504 > ck_ibuf 983``). The path never leaves ``ck_router``, so the delays on its ports
+and the power manager's clock enables play no part, and the configuration is the same at both
+levels. Of its 3,403 ps, 1,031 ps are in 21 buffers of serial fanout chains (nine in a row in
+``ck_vcalloc``, where one credit bit reaches every VC request). The +615 ps figure therefore came
+from a different netlist (an older design or other synthesis settings), not from the
+constraints.
+
 Layout
 ------
 
@@ -73,10 +84,64 @@ We note some limits of the unit runs:
   (700 ps maximum, 50 ps minimum) are applied to them. A path that crosses two units in one cycle
   is therefore timed in neither run. The synthesis of the whole block times such paths before
   placement.
-- The minimum input delay is taken from an ideal clock edge, so the flow adds hold buffers on
-  inputs that reach a flop through little logic.
+- The minimum input delay is taken from an ideal clock edge, while the unit's own flops and
+  macros sit behind its clock tree and clock gates. The flow adds hold buffers on inputs that
+  reach a flop through little logic. Where an input reaches an SRAM macro behind two clock gates
+  in series (the unit's gate and the macro's own), the clock arrives about 565 ps (WC) and 290 ps
+  (BC) after the edge in ``ck_link``, and the hold slack of about -540 ps (WC) and -300 ps (BC)
+  on some 2,000 endpoints is more than the flow's hold repair can add buffers for. Such a unit
+  is run with ``HOLD_MARGIN=-1000``, which leaves hold unrepaired, so that the rest of the run
+  can still be read. The report then fails on hold.
 - The results below were measured on the RTL of the day, while the router and interface units
   were being reworked for timing.
+
+Results
+~~~~~~~
+
+Three units were run, two at a time on two cores each, on a machine shared with other jobs.
+Cells are counted after layout (after synthesis for a run that stopped earlier), without fill,
+tap and decap cells. Slack is in picoseconds, from the extracted layout, or from placement
+parasitics after clock tree synthesis where the run stopped before routing.
+
+==========  =======  =========  ====  =========  ========  =========  ========  ==========================  ======
+unit        cells    area um2   util  setup WC   hold WC   setup BC   hold BC   routing                     time
+==========  =======  =========  ====  =========  ========  =========  ========  ==========================  ======
+ck_pwr        1,871      225.3  48 %      691.3      30.5     1037.1       0.2  routed, 0 DRC violations    36 min
+ck_link      13,861      3,759  42 %      636.4    -546.1     1180.2    -304.3  global route congested      55 min
+ck_ibuf      16,657      7,713  41 %      286.7    -319.3      825.2    -204.8  stopped during global route  60 min
+==========  =======  =========  ====  =========  ========  =========  ========  ==========================  ======
+
+- ``ck_pwr`` passes every check of ``syn/pnr_report.tcl``. The flow added 225 hold buffers on its
+  inputs.
+- ``ck_link`` (one 64 x 256 macro) and ``ck_ibuf`` (two 256 x 256 macros) were run with
+  ``HOLD_MARGIN=-1000`` after the first ``ck_link`` run stopped in clock tree synthesis when the
+  hold repair reached its buffer limit (3,000 buffers, -478 ps left). Their setup slack is
+  positive at both corners after clock tree synthesis. Global routing of ``ck_link`` ended with
+  531 overflows in a few local spots (12 horizontal, 10 vertical at most) at 19 % average usage,
+  so its placement density or the spacing of its pins must be lowered before it can be routed.
+  The ``ck_ibuf`` run was stopped in global routing because it could not end before the results
+  were due.
+- ``ck_obuf``, ``ck_swalloc``, ``ck_vcalloc``, ``ck_xbar``, ``ck_inject``, ``ck_eject`` and
+  ``ck_csr`` have not been laid out. At 27,000 to 174,000 cells after synthesis most of them are
+  past what routes here in an hour.
+
+The whole block after synthesis has the following cells per unit (all instances, ``make synth``):
+
+==========  =======  ==========
+unit        cells    area um2
+==========  =======  ==========
+ck_inject   174,359    26,066.3
+ck_ibuf     120,053    59,289.8
+ck_vcalloc   99,007    10,070.4
+ck_eject     96,756    15,904.3
+ck_link      73,087    21,129.9
+ck_obuf      63,197     8,912.7
+ck_csr       47,837     6,399.8
+ck_swalloc   26,881     2,833.2
+ck_xbar      18,087     2,163.6
+others        3,637       414.8
+total       722,901   153,184.8
+==========  =======  ==========
 
 Gate-level simulation
 ---------------------
