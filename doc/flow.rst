@@ -164,6 +164,16 @@ memory) unknown. ``ck_ram_1rw`` maps to these macros when ``CK_ASAP7_MACROS`` is
 
 ``make gate`` runs both. Neither is part of CI.
 
+Results of the runs so far:
+
+- ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` (722,901
+  cells, 25 macros). Every control output is known from the first cycle of reset to the end of
+  the run. Icarus took 13.5 minutes to compile the netlist and about 3 minutes to load and run
+  its 72 cycles on a loaded machine, so the block is far too slow in Icarus for a traffic test.
+- ``make gate-test`` with the ``ck_link`` netlist has not run to the end. On the same loaded
+  machine Verilator took about 45 minutes to elaborate the testbench with the netlist, and the
+  C++ compile had built 4 of 313 objects after another 30 minutes, when it was stopped.
+
 Power
 -----
 
