@@ -58,8 +58,8 @@ Layout
 
 ``make pnr UNIT=name`` takes one unit of ``ck_icn`` at its full size through the stock OpenROAD
 flow on ASAP7, from synthesis to the routed and extracted layout, under
-``build/pnr/results/asap7/name``. The whole block is about 723,000 cells, far past the roughly
-40,000 that the flow routes here in a few hours, so it is laid out unit by unit. Every run uses
+``build/pnr/results/asap7/name``. The whole block is about 723,000 cells, far past the 40,000
+up to which a block is laid out whole, so it is laid out unit by unit. Every run uses
 the same ``syn/pnr.mk`` and the same ``syn/constraints.sdc`` as ``make synth``, with only the top
 module changed. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
 timed in every step after placement. SRAM macros are placed with a 2 um halo. A run takes two
@@ -72,11 +72,13 @@ two or more pins has no wire, if the router left a DRC violation, if any endpoin
 unconstrained, or if setup or hold slack is negative at either corner. Fill, tap and decap cells
 are left out of the cell count and the area.
 
-We lay out the units that a chip team would harden alone: the link, the input and output units,
-the two allocators, the crossbar, the interface units, the registers and the power manager. The
-input and output units and the links are the blocks that repeat (eight, eight and six
-instances), so one run of each covers most of the block's area. ``ck_router`` and ``ck_icn`` are
-not laid out whole.
+The units are the ones a chip team would harden alone: the link, the input and output units,
+the two allocators, the crossbar, the interface units, the registers and the power manager.
+``ck_router`` and ``ck_icn`` are not laid out whole. We start with the small units and those
+that repeat (eight input units, eight output units, six links), because one run of each covers
+most of the block's area and a run of about 30,000 cells takes an hour here. ``ck_csr``,
+``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are past 40,000 cells each and would have to be
+laid out at reduced sizes.
 
 We note some limits of the unit runs:
 
@@ -89,7 +91,8 @@ We note some limits of the unit runs:
   reach a flop through little logic. Where an input reaches an SRAM macro behind two clock gates
   in series (the unit's gate and the macro's own), the clock arrives about 565 ps (WC) and 290 ps
   (BC) after the edge in ``ck_link``, and the hold slack of about -540 ps (WC) and -300 ps (BC)
-  on some 2,000 endpoints is more than the flow's hold repair can add buffers for. Such a unit
+  on about 2,000 endpoints (the macro's data inputs and many asynchronous reset pins) is more
+  than the flow's hold repair can add buffers for. Such a unit
   is run with ``HOLD_MARGIN=-1000``, which leaves hold unrepaired, so that the rest of the run
   can still be read. The report then fails on hold.
 - The results below were measured on the RTL of the day, while the router and interface units
@@ -99,17 +102,17 @@ Results
 ~~~~~~~
 
 Three units were run, two at a time on two cores each, on a machine shared with other jobs.
-Cells are counted after layout (after synthesis for a run that stopped earlier), without fill,
-tap and decap cells. Slack is in picoseconds, from the extracted layout, or from placement
+Cells are counted after layout (after clock tree synthesis for a run that stopped earlier),
+without fill, tap and decap cells. Slack is in picoseconds, from the extracted layout, or from placement
 parasitics after clock tree synthesis where the run stopped before routing.
 
-==========  =======  =========  ====  =========  ========  =========  ========  ==========================  ======
-unit        cells    area um2   util  setup WC   hold WC   setup BC   hold BC   routing                     time
-==========  =======  =========  ====  =========  ========  =========  ========  ==========================  ======
-ck_pwr        1,871      225.3  48 %      691.3      30.5     1037.1       0.2  routed, 0 DRC violations    36 min
-ck_link      13,861      3,759  42 %      636.4    -546.1     1180.2    -304.3  global route congested      55 min
-ck_ibuf      16,657      7,713  41 %      286.7    -319.3      825.2    -204.8  stopped during global route  60 min
-==========  =======  =========  ====  =========  ========  =========  ========  ==========================  ======
+==========  =======  =========  ====  =========  ========  =========  ========  ============================  ======
+unit        cells    area um2   util  setup WC   hold WC   setup BC   hold BC   routing                       time
+==========  =======  =========  ====  =========  ========  =========  ========  ============================  ======
+ck_pwr        1,871      225.3  48 %      691.3      30.5     1037.1       0.2  routed, 0 DRC violations      36 min
+ck_link      13,861      3,759  42 %      636.4    -546.1     1180.2    -304.3  global route congested        55 min
+ck_ibuf      16,657      7,713  41 %      286.7    -319.3      825.2    -204.8  stopped during global route   60 min
+==========  =======  =========  ====  =========  ========  =========  ========  ============================  ======
 
 - ``ck_pwr`` passes every check of ``syn/pnr_report.tcl``. The flow added 225 hold buffers on its
   inputs.
@@ -121,27 +124,28 @@ ck_ibuf      16,657      7,713  41 %      286.7    -319.3      825.2    -204.8  
   so its placement density or the spacing of its pins must be lowered before it can be routed.
   The ``ck_ibuf`` run was stopped in global routing because it could not end before the results
   were due.
-- ``ck_obuf``, ``ck_swalloc``, ``ck_vcalloc``, ``ck_xbar``, ``ck_inject``, ``ck_eject`` and
-  ``ck_csr`` have not been laid out. At 27,000 to 174,000 cells after synthesis most of them are
-  past what routes here in an hour.
+- ``ck_obuf``, ``ck_xbar`` and ``ck_swalloc`` (about 7,900, 18,100 and 26,900 cells) have not
+  been laid out for lack of time. ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` have
+  not been laid out at reduced sizes.
 
-The whole block after synthesis has the following cells per unit (all instances, ``make synth``):
+The whole block after synthesis (``make synth``) has the following cells per unit, with macros
+counted as cells and included in the area:
 
-==========  =======  ==========
-unit        cells    area um2
-==========  =======  ==========
-ck_inject   174,359    26,066.3
-ck_ibuf     120,053    59,289.8
-ck_vcalloc   99,007    10,070.4
-ck_eject     96,756    15,904.3
-ck_link      73,087    21,129.9
-ck_obuf      63,197     8,912.7
-ck_csr       47,837     6,399.8
-ck_swalloc   26,881     2,833.2
-ck_xbar      18,087     2,163.6
-others        3,637       414.8
-total       722,901   153,184.8
-==========  =======  ==========
+==========  =========  =======  ==========
+unit        instances  cells    area um2
+==========  =========  =======  ==========
+ck_inject           1  174,359    26,066.3
+ck_ibuf             8  120,053    59,289.8
+ck_vcalloc          1   99,007    10,070.4
+ck_eject            1   96,756    15,904.3
+ck_link             6   73,087    21,129.9
+ck_obuf             8   63,197     8,912.7
+ck_csr              1   47,837     6,399.8
+ck_swalloc          1   26,881     2,833.2
+ck_xbar             1   18,087     2,163.6
+others                   3,637       414.8
+total                  722,901   153,184.8
+==========  =========  =======  ==========
 
 Gate-level simulation
 ---------------------
