@@ -103,8 +103,8 @@ Results
 
 Three units were run, two at a time on two cores each, on a machine shared with other jobs.
 Cells are counted after layout (after clock tree synthesis for a run that stopped earlier),
-without fill, tap and decap cells. Slack is in picoseconds, from the extracted layout, or from placement
-parasitics after clock tree synthesis where the run stopped before routing.
+without fill, tap and decap cells. Slack is in picoseconds, from the extracted layout, or from
+placement parasitics after clock tree synthesis where the run stopped before routing.
 
 ==========  =======  =========  ====  =========  ========  =========  ========  ============================  ======
 unit        cells    area um2   util  setup WC   hold WC   setup BC   hold BC   routing                       time
