@@ -42,6 +42,142 @@ We note three limits of timing before placement:
 - ABC buffers a high-fanout net as a serial chain of ``BUFx2`` cells, which adds several hundred
   picoseconds that a placed buffer tree would not.
 
+We timed the ``ck_router`` module of the block's netlist alone, with ``syn/constraints.sdc`` on
+its own ports, to compare with a synthesis of ``ck_router`` alone that had given +615 ps. It
+gives -709 ps on the same path as the whole block, from an output unit's credit state through
+``ck_vcalloc`` and ``ck_swalloc`` to an input buffer's bid (``ck_obuf 110 > ck_vcalloc 804 >
+ck_swalloc 1504 > ck_ibuf 983``). The path never leaves ``ck_router``, so the delays on its ports
+and the power manager's clock enables play no part, and the configuration is the same at both
+levels. Of its 3,403 ps, 1,031 ps are in 21 buffers of serial fanout chains (nine in a row in
+``ck_vcalloc``, where one credit bit reaches every VC request). The +615 ps figure therefore came
+from a different netlist (an older design or other synthesis settings), not from the
+constraints.
+
+Layout
+------
+
+``make pnr UNIT=name`` takes one unit of ``ck_icn`` at its full size through the stock OpenROAD
+flow on ASAP7, from synthesis to the routed and extracted layout, under
+``build/pnr/results/asap7/name``. The whole block is about 723,000 cells, far past the 40,000
+up to which a block is laid out whole, so it is laid out unit by unit. Every run uses
+the same ``syn/pnr.mk`` and the same ``syn/constraints.sdc`` as ``make synth``, with only the top
+module changed. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
+timed in every step after placement. SRAM macros are placed with a 2 um halo. A run takes two
+cores unless ``NUM_CORES`` says otherwise.
+
+``syn/pnr_report.tcl`` loads the final database with its extracted parasitics and prints the
+cells, area, utilisation and the worst setup and hold slack at each corner. The target fails if
+the database, the parasitics, the router's violation count or a slack is missing, if a net with
+two or more pins has no wire, if the router left a DRC violation, if any endpoint is
+unconstrained, or if setup or hold slack is negative at either corner. Fill, tap and decap cells
+are left out of the cell count and the area.
+
+The units are the ones a chip team would harden alone: the link, the input and output units,
+the two allocators, the crossbar, the interface units, the registers and the power manager.
+``ck_router`` and ``ck_icn`` are not laid out whole. We start with the small units and those
+that repeat (eight input units, eight output units, six links), because one run of each covers
+most of the block's area and a run of about 30,000 cells takes an hour here. ``ck_csr``,
+``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are past 40,000 cells each and would have to be
+laid out at reduced sizes.
+
+We note some limits of the unit runs:
+
+- A unit's ports stand for wires to its neighbours, so the block's own input and output delays
+  (700 ps maximum, 50 ps minimum) are applied to them. A path that crosses two units in one cycle
+  is therefore timed in neither run. The synthesis of the whole block times such paths before
+  placement.
+- The minimum input delay is taken from an ideal clock edge, while the unit's own flops and
+  macros sit behind its clock tree and clock gates. The flow adds hold buffers on inputs that
+  reach a flop through little logic. Where an input reaches an SRAM macro behind two clock gates
+  in series (the unit's gate and the macro's own), the clock arrives about 565 ps (WC) and 290 ps
+  (BC) after the edge in ``ck_link``, and the hold slack of about -540 ps (WC) and -300 ps (BC)
+  on about 2,000 endpoints (the macro's data inputs and many asynchronous reset pins) is more
+  than the flow's hold repair can add buffers for. Such a unit
+  is run with ``HOLD_MARGIN=-1000``, which leaves hold unrepaired, so that the rest of the run
+  can still be read. The report then fails on hold.
+- The results below were measured on the RTL of the day, while the router and interface units
+  were being reworked for timing.
+
+Results
+~~~~~~~
+
+Three units were run, two at a time on two cores each, on a machine shared with other jobs.
+Cells are counted after layout (after clock tree synthesis for a run that stopped earlier),
+without fill, tap and decap cells. Slack is in picoseconds, from the extracted layout, or from
+placement parasitics after clock tree synthesis where the run stopped before routing.
+
+==========  =======  =========  ====  =========  ========  =========  ========  ============================  ======
+unit        cells    area um2   util  setup WC   hold WC   setup BC   hold BC   routing                       time
+==========  =======  =========  ====  =========  ========  =========  ========  ============================  ======
+ck_pwr        1,871      225.3  48 %      691.3      30.5     1037.1       0.2  routed, 0 DRC violations      36 min
+ck_link      13,861      3,759  42 %      636.4    -546.1     1180.2    -304.3  global route congested        55 min
+ck_ibuf      16,657      7,713  41 %      286.7    -319.3      825.2    -204.8  stopped during global route   60 min
+==========  =======  =========  ====  =========  ========  =========  ========  ============================  ======
+
+- ``ck_pwr`` passes every check of ``syn/pnr_report.tcl``. The flow added 225 hold buffers on its
+  inputs.
+- ``ck_link`` (one 64 x 256 macro) and ``ck_ibuf`` (two 256 x 256 macros) were run with
+  ``HOLD_MARGIN=-1000`` after the first ``ck_link`` run stopped in clock tree synthesis when the
+  hold repair reached its buffer limit (3,000 buffers, -478 ps left). Their setup slack is
+  positive at both corners after clock tree synthesis. Global routing of ``ck_link`` ended with
+  531 overflows in a few local spots (12 horizontal, 10 vertical at most) at 19 % average usage,
+  so its placement density or the spacing of its pins must be lowered before it can be routed.
+  The ``ck_ibuf`` run was stopped in global routing because it could not end before the results
+  were due.
+- ``ck_obuf``, ``ck_xbar`` and ``ck_swalloc`` (about 7,900, 18,100 and 26,900 cells) have not
+  been laid out for lack of time. ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` have
+  not been laid out at reduced sizes.
+
+The whole block after synthesis (``make synth``) has the following cells per unit, with macros
+counted as cells and included in the area:
+
+==========  =========  =======  ==========
+unit        instances  cells    area um2
+==========  =========  =======  ==========
+ck_inject           1  174,359    26,066.3
+ck_ibuf             8  120,053    59,289.8
+ck_vcalloc          1   99,007    10,070.4
+ck_eject            1   96,756    15,904.3
+ck_link             6   73,087    21,129.9
+ck_obuf             8   63,197     8,912.7
+ck_csr              1   47,837     6,399.8
+ck_swalloc          1   26,881     2,833.2
+ck_xbar             1   18,087     2,163.6
+others                   3,637       414.8
+total                  722,901   153,184.8
+==========  =========  =======  ==========
+
+Gate-level simulation
+---------------------
+
+Two checks run on synthesized netlists with the ASAP7 cell models
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and our own models of the SRAM macros in
+``dv/gate``. The macro models follow the pins of the macros' LEF and Liberty views and the
+behaviour of ``ck_ram_1rw``: a read loads the read data on the clock edge, a write leaves it
+unchanged, and an unknown enable, write or address makes the read data (and on a write the
+memory) unknown. ``ck_ram_1rw`` maps to these macros when ``CK_ASAP7_MACROS`` is defined.
+
+- ``make gate-test`` builds the two-node top-level testbench with Verilator, with the netlist of
+  one laid-out unit (``GATE_UNIT``, ``ck_link`` by default) in place of its RTL in both nodes,
+  and runs one test (an 8 KB message, ``top_msg_8k``).
+- ``make gate-reset`` runs the netlist of the whole block from ``make synth`` in Icarus. Every
+  flop and macro starts unknown, the inputs are idle and known, and reset is held for 8 cycles.
+  From the second cycle of reset to 64 cycles after it, the valid and ready outputs of every
+  port, the PHY power request, the AXI and APB handshakes and the interrupt must be known.
+  ``GATE_NETLIST`` names another netlist.
+
+``make gate`` runs both. Neither is part of CI.
+
+Results of the runs so far:
+
+- ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` (722,901
+  cells, 25 macros). Every control output is known from the first cycle of reset to the end of
+  the run. Icarus took 13.5 minutes to compile the netlist and about 3 minutes to load and run
+  its 72 cycles on a loaded machine, so the block is far too slow in Icarus for a traffic test.
+- ``make gate-test`` with the ``ck_link`` netlist has not run to the end. On the same loaded
+  machine Verilator took about 45 minutes to elaborate the testbench with the netlist, and the
+  C++ compile had built 4 of 313 objects after another 30 minutes, when it was stopped.
+
 Power
 -----
 
