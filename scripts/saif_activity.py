@@ -5,6 +5,10 @@ Usage: saif_activity.py IN OUT SCOPE, with SCOPE as a/b/c. Each line of OUT give
 by its path below SCOPE (u_router.g_input[0].u_ibuf.jn_slot[1]), its toggles per clock
 cycle and its duty. OpenSTA's read_saif annotates top-level ports only, so syn/power.tcl
 sets these figures on the register outputs, whose names keep the RTL signal names.
+
+Verilator's SAIF counts the time before the dump started as low and a toggle at its start. The
+duty is therefore taken over the dump window, whose length is twice the high time of clk, and a
+signal high over the whole window gets no toggle.
 """
 import re
 import sys
@@ -18,6 +22,7 @@ def main():
     path = []
     signals = []
     cycles = None
+    window = None
     in_net = False
     scopes = set()
     with open(source) as handle:
@@ -43,13 +48,17 @@ def main():
                 full = ".".join(path[len(wanted):] + [name])
                 if full == "clk":
                     cycles = toggles / 2
-                signals.append((full, toggles, high / max(1, low + high)))
+                    window = 2 * high
+                signals.append((full, toggles, high))
     if not cycles:
         near = sorted(name for name in scopes if name.count("/") == len(wanted) - 1)[:5]
         sys.exit(f"saif_activity: no clk in {scope} of {source} (scopes at that depth: "
                  f"{', '.join(near) or 'none'})")
     with open(target, "w") as out:
-        for full, toggles, duty in signals:
+        for full, toggles, high in signals:
+            duty = min(1.0, high / window)
+            if high >= window:
+                toggles = 0
             out.write(f"{full} {toggles / cycles:.6g} {duty:.4g}\n")
     print(f"{scope}: {len(signals)} signals over {cycles:.0f} clock cycles")
 
