@@ -70,11 +70,15 @@ power: $(POWER)/load.act $(POWER)/idle.act
 	  ACTIVITY="load $(POWER)/load.act idle $(POWER)/idle.act" \
 	  sta -no_splash -exit syn/power.tcl | tee $(POWER)/report.txt
 
-# A run that does not pass leaves no activity, so the power of a broken run is never reported.
-$(POWER)/%.act: $(POWER)/sim/sim
-	$(POWER)/sim/sim $(POWER_$*) +dump=$(POWER)/$*.saif > $(POWER)/$*.log 2>&1 \
-	  && grep -q "TEST PASSED" $(POWER)/$*.log || (tail -20 $(POWER)/$*.log; false)
-	python3 scripts/saif_activity.py $(POWER)/$*.saif $@ '$(POWER_SCOPE)'
+# A run that does not pass leaves no SAIF, so the power of a broken run is never reported.
+$(POWER)/%.saif: $(POWER)/sim/sim
+	$(POWER)/sim/sim $(POWER_$*) +dump=$@ > $(POWER)/$*.log 2>&1 \
+	  && grep -q "TEST PASSED" $(POWER)/$*.log || (rm -f $@; tail -20 $(POWER)/$*.log; false)
+
+$(POWER)/%.act: $(POWER)/%.saif scripts/saif_activity.py
+	python3 scripts/saif_activity.py $< $@ '$(POWER_SCOPE)'
+
+.PRECIOUS: $(POWER)/%.saif
 
 # The build is flat, because a hierarchical build leaves the signals of the node out of the SAIF.
 # Its C++ is about 400 MB, so each file is compiled alone and without optimization. The two
