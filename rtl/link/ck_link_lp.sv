@@ -37,7 +37,8 @@ module ck_link_lp
     output logic             asleep       // in low power with no cause to wake
 );
 
-  ck_lp_state_e                  state;
+  // Kept in its binary code, so the power flow can match the state register to simulation.
+  (* fsm_encoding = "none" *) ck_lp_state_e state;
   logic         [LP_TIMER_W-1:0] timer;
   logic                          link_up;
   logic                          wake_seen;
