@@ -111,6 +111,7 @@ module ck_torus_probe
 
   bit enabled;
   int unsigned reads_out;
+  logic [NUM_PORTS-1:0] sending;  // joined last cycle, outcome known from this cycle's read
 
   initial enabled = $test$plusargs("breakdown");
 
@@ -193,6 +194,7 @@ module ck_torus_probe
     if (!rst_n) begin
       probe <= '0;
       reads_out <= 0;
+      sending <= '0;
     end else if (enabled) begin
       ck_probe_t next;
       next = probe;
@@ -212,12 +214,14 @@ module ck_torus_probe
           next.port[p][cause] += 1;
           next.credit_wait |= wanted;
         end
+        // A flit read shows on read_valid one cycle later, so a joined cycle is counted then
+        if (sending[p]) next.port[p][read_valid[p] ? IN_SENDING : IN_SEND_STALLED] += 1;
+        sending[p] <= 1'b0;
         if (waiting) begin
           next.port[p][IN_WAITING] += 1;
-          if (grant[p].valid) cause = IN_GRANTED;
-          else if (in_busy[p] && !in_last[p]) cause = read_valid[p] ? IN_SENDING : IN_SEND_STALLED;
-          else cause = input_cause(p);
-          next.port[p][cause] += 1;
+          if (grant[p].valid) next.port[p][IN_GRANTED] += 1;
+          else if (in_busy[p] && !in_last[p]) sending[p] <= 1'b1;
+          else next.port[p][input_cause(p)] += 1;
         end
         if (p < NUM_LINKS) begin
           logic [7:0] slots;
