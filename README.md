@@ -140,11 +140,46 @@ timing processes take gcc too long to optimize.
   specification's power section would have to provide. The activity comes from the design as of
   the interface clock gates, one change older than the netlist.
 - The 4 x 4 x 2 torus accepts 47.2 % of bisection capacity at full offered load against the target
-  of 55 % (`make torus`). The routers hold injection back: link inputs hold a packet without a
-  grant in 62 to 69 % of cycles while the X and Y links carry 0.47 to 0.48 flits per cycle. One
-  AXI read and one write beat per cycle per node cap this message mix at 58.9 %. The short CI row
-  `torus_432_errors_short` uses windows of 6,000 and 8,000 cycles, too short to give a meaningful
-  loss figure (it reports a gain).
+  of 55 % (`make torus`). One AXI read and one write beat per cycle per node cap this message mix
+  at 58.9 %, and in the short run below the nodes read in only 81.6 % of cycles. The stall probes (`+breakdown`, set in
+  `torus_432_load_short` and `make torus`) split the cycles in which a head packet waits at a
+  router input as below, in % of cycles and as the mean over the 32 nodes of
+  `torus_432_load_short` (48.0 % accepted over 17,000 cycles). An input that is sending is joined
+  to an output and reads a flit, so those cycles cost nothing. They are about 30 points of the 62
+  to 69 % in which the router's stall counter sees a link input hold a packet without a grant.
+
+  | input | head waiting | granted | sending | joined, no read | no output VC | lost allocation | output joined elsewhere | output held elsewhere | hold rule | clock off | other |
+  |---|---|---|---|---|---|---|---|---|---|---|---|
+  | X+ | 74.4 | 5.9 | 32.6 | 5.6 | 8.9 | 0.7 | 17.9 | 0.2 | 0.8 | 0.0 | 1.8 |
+  | X- | 75.5 | 5.9 | 32.7 | 5.4 | 10.1 | 0.7 | 17.7 | 0.2 | 0.8 | 0.0 | 1.9 |
+  | Y+ | 70.7 | 5.8 | 30.7 | 5.9 | 6.3 | 0.7 | 18.3 | 0.2 | 0.8 | 0.0 | 1.9 |
+  | Y- | 68.6 | 5.8 | 29.9 | 6.2 | 5.6 | 0.7 | 17.8 | 0.2 | 0.8 | 0.0 | 1.7 |
+  | Z+ | 32.1 | 3.2 | 8.7 | 3.1 | 2.8 | 0.4 | 12.9 | 0.2 | 0.2 | 0.0 | 0.5 |
+  | Z- | 31.4 | 2.7 | 8.4 | 3.3 | 2.3 | 0.4 | 13.4 | 0.2 | 0.2 | 0.0 | 0.4 |
+  | H0 | 49.7 | 5.7 | 16.3 | 0.0 | 17.1 | 0.5 | 7.2 | 0.4 | 0.1 | 0.0 | 2.4 |
+  | H1 | 54.2 | 5.7 | 17.4 | 0.0 | 20.0 | 0.5 | 7.4 | 0.4 | 0.1 | 0.0 | 2.6 |
+
+  - The hold rule, lost allocations, held outputs and clock gating together cost under 2 % of
+    cycles at every input. The largest loss is a head whose output is joined to another input
+    while no other VC of its input can bid for a free output (13 to 18 % on the link inputs).
+  - Heads without an output VC are mostly ordered packets waiting for a dateline VC credit, 0.25
+    to 0.30 per X input and 0.29 to 0.33 per host input in every cycle. Every credit wait found
+    room for a maximum packet in the downstream input buffer and never all 21 packet slots in use,
+    so the waits come from the split of the credits between VCs and from credits in flight, not
+    from one-flit packets filling the buffer.
+  - The first hop backs up into the interface. A packet waits for a host input credit in 21 % of
+    cycles and no AXI read is outstanding in 17 %. The z = 1 layer injects 0.85 flits per cycle
+    against 1.01 on z = 0, and waits for host input credits in 29 % of cycles against 13 %.
+    Of the adaptive hops, 3.9 % drop to escape.
+- `torus_432_errors_short` cannot show the loss under errors. At one error in 100,000 words its
+  error window sees 6 to 10 errors, each costing one replay on one link, which is far less than
+  the change between two windows without errors. With windows of 6,000 and 8,000 cycles after
+  2,000 cycles of warm-up the row reports a gain of 10.6 %, because the first window still falls
+  in the warm-up. Windows of 8,000 cycles after 4,000 give a gain of 0.6 %, and windows of 14,000
+  after 5,000 give a loss of 1.6 %, where the same run with no error injected gives a loss of
+  1.4 %. That run takes 50,000 cycles, about 10 minutes at 82 cycles per second, so the row keeps
+  its windows and checks only that errors are replayed without loss, duplication or reordering.
+  The 1.4 % loss of `make torus` is of the same size as this drift between windows.
 - The torus testbench numbers messages at acceptance, the specification at issue. The two agree
   because no torus test resets a connection with commands still queued.
 - In the torus testbench's hierarchical build, random initial values can raise a gated clock
