@@ -140,13 +140,13 @@ timing processes take gcc too long to optimize.
   specification's power section would have to provide. The activity comes from the design as of
   the interface clock gates, one change older than the netlist.
 - The 4 x 4 x 2 torus accepts 47.2 % of bisection capacity at full offered load against the target
-  of 55 % (`make torus`). One AXI read and one write beat per cycle per node cap this message mix
-  at 58.9 %, and in the short run below the nodes read in only 81.6 % of cycles. The stall probes (`+breakdown`, set in
-  `torus_432_load_short` and `make torus`) split the cycles in which a head packet waits at a
-  router input as below, in % of cycles and as the mean over the 32 nodes of
-  `torus_432_load_short` (48.0 % accepted over 17,000 cycles). An input that is sending is joined
-  to an output and reads a flit, so those cycles cost nothing. They are about 30 points of the 62
-  to 69 % in which the router's stall counter sees a link input hold a packet without a grant.
+  of 55 % (`make torus`). One AXI read and one write beat per cycle per node cap this message mix at
+  58.9 %, and in the short run below the nodes read in only 81.6 % of cycles. The stall probes
+  (`+breakdown`, set in `torus_432_load_short` and `make torus`) split the cycles in which a head
+  packet waits at a router input as below, in % of cycles and as the mean over the 32 nodes of
+  `torus_432_load_short` (48.0 % accepted over 17,000 cycles). An input that is sending is joined to
+  an output and reads a flit, so those cycles cost nothing. They are about 30 points of the 62 to
+  69 % in which the router's stall counter sees a link input hold a packet without a grant.
 
   | input | head waiting | granted | sending | joined, no read | no output VC | lost allocation | output joined elsewhere | output held elsewhere | hold rule | clock off | other |
   |---|---|---|---|---|---|---|---|---|---|---|---|
