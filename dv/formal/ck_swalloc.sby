@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 10
+cover: depth 7
 
 [engines]
 prove: smtbmc yices
