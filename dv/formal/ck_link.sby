@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 17
 cover: mode cover
 cover: depth 20
 

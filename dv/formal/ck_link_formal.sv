@@ -30,6 +30,7 @@ module ck_link_formal
 
   localparam int unsigned TOTAL_W = 8;
   localparam int unsigned REGION_DELAY = 6;  // free to the returned total, through one word
+  localparam int unsigned RECOVER_LIMIT = 7;  // NAK taken to the replayed word accepted
 
   // RESET
   logic rst_n = 1'b0;
@@ -299,6 +300,35 @@ module ck_link_formal
       end
       assert (!(rx_valid && watch_out && delivered_count == watch_index));
     end
+  end
+
+  // RECOVERY
+  // A NAK taken by the transmitter for a word it still holds is answered by a replay that the
+  // receiver accepts within RECOVER_LIMIT cycles, as long as the channel stays clean and
+  // nothing more comes back meanwhile.
+  logic                   recover_active;
+  ck_seq_t                recover_seq;
+  logic [3:0]             recover_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recover_active <= 1'b0;
+      recover_seq    <= '0;
+      recover_age    <= '0;
+    end else if (nak_in_valid && u_tx.start_replay && u_tx.next_seq != nak_in) begin
+      recover_active <= 1'b1;
+      recover_seq    <= nak_in;
+      recover_age    <= '0;
+    end else if (recover_active) begin
+      if (ack_in_valid || (phy_tx.valid && (drop || corrupt)) || expected != recover_seq) begin
+        recover_active <= 1'b0;
+      end
+      recover_age <= recover_age + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && recover_active) assert (recover_age < 4'(RECOVER_LIMIT));
   end
 
   // CREDITS

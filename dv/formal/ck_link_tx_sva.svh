@@ -1,8 +1,12 @@
   // GO-BACK-N REPLAY
-  // A replay starts inside the unacknowledged window and resends from there in order.
+  // A replay starts inside the unacknowledged window, at the word a NAK names, and resends
+  // from there in order.
   a_sva_replay_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     start_replay |-> ck_seq_t'(start_seq - acked) <= unacked);
+  a_sva_replay_from_nak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_replay && nak_valid |=> replay_ptr == $past(nak_in) && marker_seq == $past(nak_in));
   a_sva_replay_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_next == SLOT_REPLAY && !start_replay && !partner_reset |=> replay_seq == $past(replay_ptr)
