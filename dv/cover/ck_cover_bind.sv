@@ -15,8 +15,9 @@ bind ck_router ck_cover_router u_cover_router (
 bind ck_link ck_cover_link u_cover_link (
     .clk       (clk),
     .rst_n     (rst_n),
-    .sync      (sync),
-    .info      (info),
+    .train_valid(sync.valid && sync.train),
+    .ctl_valid (info.ctl_valid),
+    .ctl       (info.ctl),
     .pwr       (pwr),
     .evt       (evt),
     .lp_sent   (lp_sent),

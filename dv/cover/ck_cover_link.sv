@@ -1,11 +1,11 @@
 module ck_cover_link
-  import ck_pkg::*;
-  import ck_link_pkg::*;
+  import ck_pkg::*;  // not ck_link_pkg, which benches without a link do not compile
 (
     input logic         clk,
     input logic         rst_n,
-    input ck_rx_sync_t  sync,
-    input ck_rx_info_t  info,
+    input logic         train_valid,  // good TRAIN word
+    input logic         ctl_valid,  // other good link-control word
+    input ck_ctl_e      ctl,
     input ck_link_pwr_t pwr,
     input ck_link_evt_t evt,
     input logic         lp_sent,
@@ -32,8 +32,8 @@ module ck_cover_link
   // LINK-CONTROL WORDS RECEIVED
   always_comb begin
     ctl_seen = '0;
-    if (info.ctl_valid) ctl_seen[info.ctl] = 1'b1;
-    if (sync.valid && sync.train) ctl_seen[CTL_TRAIN] = 1'b1;
+    if (ctl_valid) ctl_seen[ctl] = 1'b1;
+    if (train_valid) ctl_seen[CTL_TRAIN] = 1'b1;
   end
 
   c_carrier: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_CARRIER]);
