@@ -7,7 +7,7 @@ BUILD := build
 TESTS ?=
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(FILELIST)
 
-.PHONY: all lint test coverage elab formal mutants mutants-draw model synth power torus clean
+.PHONY: all lint test coverage elab formal mutants mutants-draw model synth power pnr gate torus clean
 
 all: lint elab test
 
@@ -54,6 +54,17 @@ synth:
 	  NETLIST=$(NETLIST) SDC_FILE=syn/constraints.sdc PATHS_FILE=$(BUILD)/synth/paths.rpt \
 	  sta -no_splash -exit syn/report.tcl | tee $(BUILD)/synth/report.txt
 
+# LAYOUT
+# The block is far past the size the flow can lay out here, so each run takes one unit at full
+# size, chosen by UNIT. doc/flow.rst lists the units that are laid out.
+UNIT ?= ck_pwr
+PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
+  UNIT=$(UNIT) NUM_CORES=$(or $(NUM_CORES),2)
+
+pnr:
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_pnr_report run
+
 # POWER
 # Activity of node 4 of a 2 x 2 x 2 torus, where all six links of a node are connected: uniform
 # traffic at 40 % offered load, and no traffic with PWR_IDLE programmed, so that every port is
@@ -92,10 +103,27 @@ $(POWER)/sim/sim: $(POWER_SOURCES)
 	  > $(POWER)/build.log 2>&1 || (tail -20 $(POWER)/build.log; false)
 
 # FORMAL
-# Equivalence of planted fault M21 by k-induction, and a cover that shows the two copies differ.
+# The proofs of dv/formal, three at a time, each task named file.task, and the equivalence of
+# planted fault M21 by k-induction with a cover that shows the two copies differ. A task passes
+# only when sby reports PASS, so a failed, undecided or broken proof fails the target.
+FORMAL_TASKS := ck_link.bmc ck_link.cover ck_eject.bmc ck_eject.cover ck_ibuf.slots ck_ibuf.flits \
+  ck_ibuf.cover ck_swalloc.prove ck_swalloc.cover ck_vcalloc.bmc ck_vcalloc.cover \
+  ck_escape_ring.prove ck_escape_ring.cover
+FORMAL_JOBS ?= 3
+
 formal:
 	mkdir -p $(BUILD)/formal
-	sby -f --prefix $(BUILD)/formal/nak_reset dv/link_unit/nak_reset.sby
+	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -k $(addprefix formal-,$(FORMAL_TASKS) nak_reset)
+
+formal-nak_reset:
+	set -o pipefail; sby -f --prefix $(BUILD)/formal/nak_reset dv/link_unit/nak_reset.sby \
+	  | grep -E 'summary|DONE'
+
+# Each task has a folder of its own, because tasks that share a prefix also share one status
+# database, which two runs can find locked.
+formal-%:
+	set -o pipefail; sby -f -d $(BUILD)/formal/$* dv/formal/$(basename $*).sby \
+	  $(subst .,,$(suffix $*)) | grep -E 'summary|DONE'
 
 # TORUS
 torus:

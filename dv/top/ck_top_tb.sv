@@ -1251,6 +1251,8 @@ module ck_top_tb;
     check_first_command(1);
   endtask
 
+`include "dv/top/ck_top_power_tests.svh"
+
   // REGISTER ACCESS IN THE FIRST CYCLE
   // One access per row of the register map, offered on both nodes while they are in reset, with
   // a reset of both before each row. Arrays take a random entry and the last row is unmapped.
@@ -1409,6 +1411,7 @@ module ck_top_tb;
       "node_reset": test_node_reset();
       "idle_resume": test_idle_resume();
       "power_off": test_power_off();
+      "power_gates": test_power_gates();
       "rts_burst": test_rts_burst();
       default: fail($sformatf("unknown test %s", test));
     endcase
