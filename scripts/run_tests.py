@@ -393,24 +393,34 @@ def read_points(path):
 
 
 def read_exclusions():
-    """(file, first line, last line, kinds, reason) of every exclusion; a row without a reason
-    stops the check."""
-    rows = []
+    """Exclusions as {(file, line): (kinds, reason)}. A row names a line by its text, so that it
+    follows the line when the file changes, and a row that matches no line is an error."""
+    rows = {}
+    errors = []
     with open(EXCLUSIONS) as handle:
         for number, line in enumerate(handle, 1):
             if not line.strip() or line.startswith("#"):
                 continue
-            fields = line.split(None, 3)
-            if len(fields) < 4 or not re.fullmatch(r"\d+(-\d+)?", fields[1]):
-                sys.exit(f"{EXCLUSIONS}:{number}: expected file, lines, kinds and a reason")
-            first, _, last = fields[1].partition("-")
-            rows.append((fields[0], int(first), int(last or first), fields[2].split(","),
-                         fields[3].strip()))
-    return rows
+            fields = [field.strip() for field in line.rstrip("\n").split("\t") if field.strip()]
+            if len(fields) != 4 or not set(fields[1].split(",")) <= {"line", "branch"}:
+                errors.append(f"{EXCLUSIONS}:{number}: expected file, kinds, line text and reason")
+                continue
+            path, kinds, text, reason = fields
+            source = os.path.join(ROOT, path)
+            found = False
+            if os.path.exists(source):
+                with open(source) as rtl:
+                    for index, code in enumerate(rtl, 1):
+                        if code.strip() == text:
+                            rows[(path, index)] = (kinds.split(","), reason)
+                            found = True
+            if not found:
+                errors.append(f"{EXCLUSIONS}:{number}: no line '{text}' in {path}")
+    return rows, errors
 
 
 def excluded(rows, kind, path, line):
-    return any(path == row[0] and row[1] <= line <= row[2] and kind in row[3] for row in rows)
+    return kind in rows.get((path, line), ((), ""))[0]
 
 
 def line_numbers(spec):
@@ -449,7 +459,10 @@ def check_coverage(tests, results):
                     merged], cwd=ROOT, capture_output=True)
 
     # Lines and branches of the RTL, each counted once over all instances and benches
-    exclusions = read_exclusions()
+    exclusions, errors = read_exclusions()
+    for error in errors:
+        print(f"COVERAGE FAIL {error}")
+    failures += len(errors)
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
     covers = collections.defaultdict(int)
@@ -471,9 +484,7 @@ def check_coverage(tests, results):
                 lines[(path, number)] += count
         if kind == "branch":
             number = int(fields["l"])
-            if excluded(exclusions, "branch", path, number):
-                used.add(("excluded", path, number))
-            else:
+            if not excluded(exclusions, "branch", path, number):
                 branches[(path, number, fields.get("n"), fields.get("o"))] += count
 
     with open(os.path.join(COVERAGE_DIR, "missed.txt"), "w") as handle:

@@ -84,6 +84,7 @@ and `make pnr`. See Known issues.
 | `make lint` | Verilator `-Wall` and slang on the behavioural build and on the ASAP7 macro build |
 | `make elab` | Yosys (read_slang) elaboration, fails on any latch other than the clock gates', a combinational loop, or an undriven or multiply driven net |
 | `make test` | builds each testbench once and runs every test in `dv/*/tests.list` in parallel with Verilator, assertions on, random initial state, fixed seeds; `make test TESTS=regex` runs a subset |
+| `make coverage` | runs the suite on the coverage builds of `make test`, merges the data with `verilator_coverage` and fails below 90 % of the RTL's lines or branches or on a cover point of `doc/test_plan.rst` not hit; `MERGE_ONLY=1` checks the data of the last run |
 | `make formal` | SymbiYosys k-induction proof that planted fault M21 is equivalent, with a cover that shows the two copies differ |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make torus` | the 200,000-cycle 4 x 4 x 2 runs of `dv/torus/long.list` (outside CI) |
