@@ -6,52 +6,52 @@ module ck_inject_msg
     parameter ck_cfg_t CFG = CK_CFG_DEFAULT,
     localparam int unsigned QUEUES = 4
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  ck_xyz_t                        here,
-    input  logic      [              23:0] msg_timeout,      // cycles, zero disables
-    input  ck_sconn_t [CFG.send_conns-1:0] sconn,
-    input  logic                           sconn_reset,
-    input  logic      [        CONN_W-1:0] sconn_reset_idx,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  ck_xyz_t                          here,
+    input  logic      [                23:0] msg_timeout,      // cycles, zero disables
+    input  ck_sconn_t [  CFG.send_conns-1:0] sconn,
+    input  logic                             sconn_reset,
+    input  logic      [          CONN_W-1:0] sconn_reset_idx,
     // QUEUE HEADS
-    input  ck_cmd_t   [        QUEUES-1:0] head_cmd,
-    output logic      [        QUEUES-1:0] head_window_ok,
-    output logic      [        QUEUES-1:0] head_host,
+    input  ck_cmd_t   [          QUEUES-1:0] head_cmd,
+    output logic      [          QUEUES-1:0] head_window_ok,
+    output logic      [          QUEUES-1:0] head_host,
     // ISSUE
-    output logic                           issue_ready,
-    input  logic                           issue_fire,
-    input  ck_cmd_t                        issue_cmd,
-    output ck_msg_t                        issue_msg,
+    output logic                             issue_ready,
+    input  logic                             issue_fire,
+    input  ck_cmd_t                          issue_cmd,
+    output ck_msg_t                          issue_msg,
     // PACKETIZATION PROGRESS
-    input  logic                           sent_valid,       // last packet injected
-    input  logic      [        XFER_W-1:0] sent_entry,
-    input  logic                           rts_sent_valid,
-    input  logic      [        XFER_W-1:0] rts_sent_entry,
-    input  logic                           read_err_valid,   // poisoned flit injected
-    input  logic      [        XFER_W-1:0] read_err_entry,
-    input  logic                           cut_valid,        // payload packet queued
-    input  logic                           payload_done,     // payload packet injected
+    input  logic                             sent_valid,       // last packet injected
+    input  logic      [          XFER_W-1:0] sent_entry,
+    input  logic                             rts_sent_valid,
+    input  logic      [          XFER_W-1:0] rts_sent_entry,
+    input  logic                             read_err_valid,   // poisoned flit injected
+    input  logic      [          XFER_W-1:0] read_err_entry,
+    input  logic                             cut_valid,        // payload packet queued
+    input  logic                             payload_done,     // payload packet injected
     // RESPONSES RECEIVED
-    input  logic                           rx_resp_valid,
-    input  ck_resp_t                       rx_resp,
+    input  logic                             rx_resp_valid,
+    input  ck_resp_t                         rx_resp,
     // CTS ACCEPTED
-    output logic                           cts_valid,
-    output logic      [        XFER_W-1:0] cts_entry,
-    output logic      [     TRACKER_W-1:0] cts_tracker,
-    output logic                           cts_drop,
+    output logic                             cts_valid,
+    output logic      [          XFER_W-1:0] cts_entry,
+    output logic      [       TRACKER_W-1:0] cts_tracker,
+    output logic                             cts_drop,
     // TRANSFERS STOPPED BY A CONNECTION RESET
     output logic      [CFG.xfer_entries-1:0] xfer_stop,
     input  logic      [CFG.xfer_entries-1:0] xfer_active,
     // REFUSED COMMANDS
-    input  logic                           bad_valid,
-    output logic                           bad_ready,
-    input  ck_cpl_t                        bad_cpl,
+    input  logic                             bad_valid,
+    output logic                             bad_ready,
+    input  ck_cpl_t                          bad_cpl,
     // SEND COMPLETIONS
-    output logic                           scpl_valid,
-    input  logic                           scpl_ready,
-    output ck_cpl_t                        scpl,
-    output logic                           timeout_evt,
-    output logic                           idle
+    output logic                             scpl_valid,
+    input  logic                             scpl_ready,
+    output ck_cpl_t                          scpl,
+    output logic                             timeout_evt,
+    output logic                             idle
 );
 
   localparam int unsigned ENTRIES = CFG.xfer_entries;
@@ -170,7 +170,6 @@ module ck_inject_msg
   answer_t                  rx_q;
   logic       [ENTRIES-1:0] rx_match;
   logic                     rx_hit;
-  entry_t                   rx_idx;
   ck_status_e               rx_status;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -197,11 +196,9 @@ module ck_inject_msg
 
   // Only unanswered messages match, so a late answer after a timeout is dropped.
   always_comb begin
-    rx_idx = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       rx_match[e] = rx_valid_q && entry_valid[e] && !entry_answered[e]
           && entry_conn[e] == rx_q.conn && entry_seq[e] == rx_q.seq && entry_gen[e] == rx_q.gen;
-      if (rx_match[e]) rx_idx = entry_t'(e);
     end
   end
 
@@ -225,7 +222,7 @@ module ck_inject_msg
       && !(sconn_reset && entry_conn[cts_idx] == sconn_reset_idx);
 
   assign cts_valid = cts_hit;
-  assign cts_drop  = rx_cts_q && !cts_hit;
+  assign cts_drop = rx_cts_q && !cts_hit;
   assign cts_entry = XFER_W'(cts_idx);
   assign cts_tracker = rx_q.tracker;
 
@@ -281,7 +278,7 @@ module ck_inject_msg
   assign past_deadline = now - deadline_q;
   assign timeout_hit = scan_fresh_q && !past_deadline[TIME_W-1] && entry_valid[scan_q]
       && entry_timed[scan_q] && !entry_answered[scan_q]
-      && !(rx_hit && rx_idx == scan_q) && !(cts_hit && cts_idx == scan_q)
+      && !rx_match[scan_q] && !(cts_hit && cts_idx == scan_q)
       && !(sconn_reset && entry_conn[scan_q] == sconn_reset_idx);
 
   assign timeout_evt = timeout_hit;
@@ -496,7 +493,8 @@ module ck_inject_msg
   logic [ CONNS-1:0] timeout_here;
 
   assign timeout_conn = entry_conn[scan_q];
-  assign rx_conn = entry_conn[rx_idx];
+  // A matching entry holds the answer's connection, so the answer names it without a lookup.
+  assign rx_conn = rx_q.conn;
 
   always_comb begin
     for (int c = 0; c < CONNS; c++) begin
