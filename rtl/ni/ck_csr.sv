@@ -163,9 +163,33 @@ module ck_csr
   assign sconn_index = sconn_offset[CONN_W+2:3];
   assign rconn_index = rconn_offset[CONN_W+2:3];
 
+  // CLOCK GATES
+  // Configuration registers and the reset pulses run only in a write and the cycle after it,
+  // and IRQ_STATUS only when an event or a clearing write arrives. The APB slave stays on.
+  // Every gate is also open during reset and in the cycle after it (PREADY still low), so the
+  // gated flops see clock edges while the reset is applied.
   logic any_write;
+  logic cfg_clk;
+  logic cfg_clk_en;
+  logic irq_clk;
+  logic irq_clk_en;
 
-  assign any_write = write_strb != '0;
+  assign any_write  = write_strb != '0;
+  assign cfg_clk_en = any_write || cfg_written || !ready_q;
+
+  ck_clock_gate u_cfg_gate (
+      .clk        (clk),
+      .enable     (cfg_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (cfg_clk)
+  );
+
+  ck_clock_gate u_irq_gate (
+      .clk        (clk),
+      .enable     (irq_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (irq_clk)
+  );
 
   // CONFIGURATION REGISTERS
   ck_xyz_t here_q;
@@ -196,7 +220,7 @@ module ck_csr
   assign dateline_merged = merge(dateline_word, wdata, write_strb);
 
   // A ring size outside 1 to 32 is ignored, so the route function never sees it.
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge cfg_clk or negedge rst_n) begin
     if (!rst_n) begin
       here_q        <= '0;
       ring_q        <= {3{RING_W'(1)}};
@@ -250,7 +274,7 @@ module ck_csr
   assign pwr_cfg.idle          = pwr_idle_q;
 
   // CONNECTION RESETS AND WRITE PULSE
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge cfg_clk or negedge rst_n) begin
     if (!rst_n) begin
       sconn_reset     <= 1'b0;
       sconn_reset_idx <= '0;
@@ -295,6 +319,7 @@ module ck_csr
       .rst_n     (rst_n),
       .addr      (addr),
       .write_strb(write_strb),
+      .clocks_on (!ready_q),
       .read_hit  (count_hit),
       .read_word (count_word),
       .link_evt  (link_evt),
@@ -309,9 +334,11 @@ module ck_csr
   // A source event in the cycle of a clearing write keeps its bit set.
   logic [IRQ_SOURCES-1:0] irq_clear;
 
-  assign irq_clear = sel_irq_status ? IRQ_SOURCES'(merge('0, wdata, write_strb)) : '0;
+  assign irq_clear  = sel_irq_status ? IRQ_SOURCES'(merge('0, wdata, write_strb)) : '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  assign irq_clk_en = irq_pulse != '0 || irq_clear != '0 || !ready_q;
+
+  always_ff @(posedge irq_clk or negedge rst_n) begin
     if (!rst_n) irq_status_q <= '0;
     else irq_status_q <= (irq_status_q & ~irq_clear) | irq_pulse;
   end
@@ -389,6 +416,20 @@ module ck_csr
   a_reset_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) sconn_reset |=> !sconn_reset || $past(
       sel_sconn_reset && write_strb[0]
+  ));
+  a_cfg_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !any_write |=> $stable(
+      {
+        here_q,
+        ring_q,
+        dateline_q,
+        adaptive_q,
+        eager_max_q,
+        msg_timeout_q,
+        link_enable_q,
+        pwr_idle_q,
+        irq_enable_q
+      }
   ));
   a_psel_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(apb_req.psel));

@@ -9,6 +9,7 @@ module ck_csr_count
     // REGISTER ACCESS
     input  logic           [ APB_ADDR_W-1:0] addr,
     input  logic           [            3:0] write_strb,
+    input  logic                             clocks_on,   // reset and the cycle after it
     output logic                             read_hit,
     output logic           [ APB_DATA_W-1:0] read_word,
     // EVENTS
@@ -98,20 +99,65 @@ module ck_csr_count
   ck_eject_evt_t                  eject_evt_q;
   ck_pwr_evt_t    [NUM_PORTS-1:0] pwr_evt_q;
 
+  // Each source group is clocked only while an event enters or leaves its register. The router's
+  // events stay on the free-running clock, because they arrive with about 50 ps of slack at the
+  // slow corner, too little for a gate enable. Their input is zero while idle.
+  logic                           link_evt_clk;
+  logic                           ni_evt_clk;
+  logic                           pwr_evt_clk;
+  logic                           link_evt_en;
+  logic                           ni_evt_en;
+  logic                           pwr_evt_en;
+
+  assign link_evt_en = link_evt != '0 || link_evt_q != '0 || clocks_on;
+  assign ni_evt_en = inject_evt != '0 || eject_evt != '0 || inject_evt_q != '0 || eject_evt_q != '0
+      || clocks_on;
+  assign pwr_evt_en = pwr_evt != '0 || pwr_evt_q != '0 || clocks_on;
+
+  ck_clock_gate u_link_evt_gate (
+      .clk        (clk),
+      .enable     (link_evt_en),
+      .test_enable(1'b0),
+      .gated_clk  (link_evt_clk)
+  );
+
+  ck_clock_gate u_ni_evt_gate (
+      .clk        (clk),
+      .enable     (ni_evt_en),
+      .test_enable(1'b0),
+      .gated_clk  (ni_evt_clk)
+  );
+
+  ck_clock_gate u_pwr_evt_gate (
+      .clk        (clk),
+      .enable     (pwr_evt_en),
+      .test_enable(1'b0),
+      .gated_clk  (pwr_evt_clk)
+  );
+
+  always_ff @(posedge link_evt_clk or negedge rst_n) begin
+    if (!rst_n) link_evt_q <= '0;
+    else link_evt_q <= link_evt;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) router_evt_q <= '0;
+    else router_evt_q <= router_evt;
+  end
+
+  always_ff @(posedge ni_evt_clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_evt_q   <= '0;
-      router_evt_q <= '0;
       inject_evt_q <= '0;
       eject_evt_q  <= '0;
-      pwr_evt_q    <= '0;
     end else begin
-      link_evt_q   <= link_evt;
-      router_evt_q <= router_evt;
       inject_evt_q <= inject_evt;
       eject_evt_q  <= eject_evt;
-      pwr_evt_q    <= pwr_evt;
     end
+  end
+
+  always_ff @(posedge pwr_evt_clk or negedge rst_n) begin
+    if (!rst_n) pwr_evt_q <= '0;
+    else pwr_evt_q <= pwr_evt;
   end
 
   // EVENTS
@@ -307,6 +353,18 @@ module ck_csr_count
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_events_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 link_evt_q == $past(
+      link_evt
+  ) && router_evt_q == $past(
+      router_evt
+  ) && inject_evt_q == $past(
+      inject_evt
+  ) && eject_evt_q == $past(
+      eject_evt
+  ) && pwr_evt_q == $past(
+      pwr_evt
+  ));
   a_one_group :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {link_cnt_hit, port_cnt_hit, ni_cnt_hit, pwr_cnt_hit}
