@@ -18,10 +18,9 @@ bind ck_link ck_cover_link u_cover_link (
     .train_valid(sync.valid && sync.train),
     .ctl_valid (info.ctl_valid),
     .ctl       (info.ctl),
+    .pwr_ctl   (pwr_ctl),
     .pwr       (pwr),
     .evt       (evt),
-    .lp_sent   (lp_sent),
-    .lp_ctl    (lp_ctl),
     .region_due(region_due)
 );
 

@@ -1,16 +1,15 @@
 module ck_cover_link
   import ck_pkg::*;  // not ck_link_pkg, which benches without a link do not compile
 (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         train_valid,  // good TRAIN word
-    input logic         ctl_valid,  // other good link-control word
-    input ck_ctl_e      ctl,
-    input ck_link_pwr_t pwr,
-    input ck_link_evt_t evt,
-    input logic         lp_sent,
-    input ck_ctl_e      lp_ctl,
-    input logic         region_due
+    input logic             clk,
+    input logic             rst_n,
+    input logic             train_valid,  // good TRAIN word
+    input logic             ctl_valid,  // other good link-control word
+    input ck_ctl_e          ctl,
+    input ck_link_pwr_ctl_t pwr_ctl,
+    input ck_link_pwr_t     pwr,
+    input ck_link_evt_t     evt,
+    input logic             region_due
 );
 
   localparam int unsigned WAKE_WINDOW = 128;  // two ACK loops after the link is up again
@@ -48,7 +47,9 @@ module ck_cover_link
   // LOW POWER
   c_replay_during_wake: cover property (@(posedge clk) disable iff (!rst_n)
       evt.replay && waking);
-  c_lp_req_with_region_due: cover property (@(posedge clk) disable iff (!rst_n)
-      lp_sent && lp_ctl == CTL_LP_REQ && region_due);
+
+  // A due region makes the link withdraw or refuse entry, so the point is the request itself
+  c_request_with_region_due: cover property (@(posedge clk) disable iff (!rst_n)
+      pwr_ctl.request && !pwr_ctl.wake && region_due);
 
 endmodule

@@ -116,6 +116,8 @@ timing processes take gcc too long to optimize.
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed) | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -709 ps (722,901 cells, 153,185 um2) | `make synth` |
 | idle power over power under load | at most 10 % | 47.2 % (19.8 mW loaded, 9.4 mW idle) | `make power` |
+| RTL line and branch coverage, every bench but the torus | 90 % each | 97.6 % of lines, 97.2 % of branches (design of commit `19d5923`, 163 rows) | `make coverage` |
+| test plan cover points (`doc/test_plan.rst`) | every point hit | 79 of 81 on that run, write DECERR not hit | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 800 and 82 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
 ## Known issues
@@ -156,6 +158,10 @@ timing processes take gcc too long to optimize.
   that an input holding an output makes no other bid until the hold becomes a grant.
 - Demand that arrives after a side has committed to low power still costs up to about 630 cycles,
   set by the PHY's 256-cycle entry limit.
+- `make coverage` fails on the cover point `c_write_decerr`, because no test returns DECERR on an
+  AXI write. The coverage figures predate the split of `ck_csr` and `ck_eject_msg`.
+- `eject_unit_rdv_drop` fails in a build with Verilator line coverage and passes without it, so
+  the eject unit bench is built with user coverage only. The cause is not known.
 - Planted test faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): every
   row is killed except M06 and M21. M06 is waived as equivalent with its reason, not proved. M21
   (a reset value in the link receiver) is proved equivalent by k-induction on the receiver (`make
