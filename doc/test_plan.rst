@@ -72,7 +72,8 @@ instance of the unit hits it, in any bench.
    * - every VC on a link input and on a link output (``c_link_in_vc0`` to ``c_link_out_vc9``)
      - ``ck_router``
      - 20
-     - ``router_random_11`` and ``router_backpressure`` (all 20), ``top_rts_burst`` (all but VC 0, 5 and 9)
+     - ``router_random_11`` and ``router_backpressure`` (all 20), ``top_rts_burst`` (all but
+       VC 0, 5 and 9)
    * - every VC a host port carries: VC 0, 2, 3, 5 and 7 in, VC 0 and 5 out (``c_host_in_vc*``,
        ``c_host_out_vc*``)
      - ``ck_router``
@@ -97,7 +98,8 @@ instance of the unit hits it, in any bench.
        and LP_CANCEL (``c_carrier`` to ``c_lp_cancel``)
      - ``ck_link``
      - 8
-     - ``link_crc_header_credit`` (CARRIER, TRAIN, NAK, REPLAY), ``link_lp_nak`` (CARRIER, TRAIN and the four LP words), ``top_idle_resume`` (CARRIER, TRAIN, LP_REQ, LP_ACK)
+     - ``link_crc_header_credit`` (CARRIER, TRAIN, NAK, REPLAY), ``link_lp_nak`` (CARRIER, TRAIN
+       and the four LP words), ``top_idle_resume`` (CARRIER, TRAIN, LP_REQ, LP_ACK)
    * - every port-state transition of the Power section: ON to ENTRY, ENTRY to ON, ENTRY to LOW,
        LOW to WAKE and WAKE to ON on a torus port, ON to LOW and LOW to ON on a host port
        (``c_link_on_entry`` to ``c_host_low_on``)
