@@ -308,7 +308,7 @@ module ck_eject_tb;
   int last_ack[int];  // newest ACK sequence number per connection
   int sent_packets = 0;
   int nack_seen_seq[int];  // conn * 65536 + seq
-  longint unsigned error_bursts[longint unsigned];  // burst addresses answered with SLVERR
+  logic [1:0] error_bursts[longint unsigned];  // burst address to its error response
 
   // Packets of one message as the sender forms them.
   task automatic send_message(int host, int conn, int seq, longint unsigned base, int total,
@@ -419,7 +419,7 @@ module ck_eject_tb;
           if (axi_req.w.last) begin
             b_due.push_back(cycle + b_latency + urand(4));
             b_resp.push_back(error_bursts.exists(aw_queue[0].addr
-                             ) ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+                             ) ? error_bursts[aw_queue[0].addr] : AXI_RESP_OKAY);
             void'(aw_queue.pop_front());
             w_beat = 0;
           end else begin
@@ -897,9 +897,15 @@ module ck_eject_tb;
     send_message(0, 2, 1, base, 600, 32'h2, 9);
     // a write error on the second burst
     base = (random_base(512 + 4096) + 64'hFFF) & ~64'hFFF;
-    error_bursts[base+256] = 1;
+    error_bursts[base+256] = AXI_RESP_SLVERR;
     expect_message(3, 0, base, 512, 32'h3, ST_WRITE_ERR);
     send_message(1, 3, 0, base, 512, 32'h3);
+    exp_write_err++;
+    // a decode error on the first burst
+    base = (random_base(512 + 4096) + 64'hFFF) & ~64'hFFF;
+    error_bursts[base] = AXI_RESP_DECERR;
+    expect_message(3, 1, base, 512, 32'h5, ST_WRITE_ERR);
+    send_message(1, 3, 1, base, 512, 32'h5);
     exp_write_err++;
     // wrong generation, wrong source, disabled connection: every packet dropped
     send_message(0, 4, 0, random_base(300), 300, 0, -1, 0, 1);
