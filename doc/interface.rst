@@ -353,12 +353,21 @@ Router arbitration
 Each input VC offers its head packet and, while the head has a credit but its output is held by
 another input, its second packet if that is bound for an output the head cannot take. The output
 port and VC of every bid are chosen one cycle ahead, from the credits and free outputs of that
-cycle, and switch allocation runs in the cycle of the bid. A header's choice is made in the cycle
-in which the header is written, so the header bids in the next cycle. A packet that moves up to
-second place by a grant bids as second packet from the cycle after. A bid is offered only while
-its chosen output VC has a credit, so a grant never fails for lack of one. Adaptive bids prefer a
-productive port whose output was free in the cycle of the choice, and then the adaptive VC of the
-input VC's own kind.
+cycle, and registered, so switch allocation runs in the cycle of the bid from registers only. A
+header's choice is made in the cycle in which the header is written, so the header bids in the
+next cycle. Adaptive bids prefer a productive port whose output was free in the cycle of the
+choice, and then the adaptive VC of the input VC's own kind.
+
+A bid is offered only while its chosen output VC has a credit, so a grant never fails for lack of
+one. Because the choice uses the credits of the cycle before, a take, ``out_restart`` or
+``out_load`` at an output in cycle ``t`` withdraws every bid for that output in cycle ``t + 1``.
+Credits returned in cycle ``t`` can be used from cycle ``t + 2``.
+
+The input buffer takes a granted packet off its list one cycle after the grant. A VC granted in
+cycle ``t`` therefore makes no bid in cycle ``t + 1``, and its next packet bids from cycle
+``t + 2``. A packet that moves up to second place by a grant bids as second packet from cycle
+``t + 3``. Because a maximum packet keeps its input busy for nine cycles, packets of one VC still
+follow each other without a gap.
 
 A head that has waited 511 cycles is old. Among the bids for one output old bids win, and bids of
 the same age are served round robin. Because an input and an output stay joined for a whole

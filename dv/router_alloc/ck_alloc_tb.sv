@@ -85,6 +85,7 @@ module ck_alloc_tb;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][OCC_W-1:0] out_load_count;
   logic [NUM_PORTS-1:0] escape_entry;
   logic [NUM_PORTS-1:0] flit_out;
+  logic [NUM_PORTS-1:0] credit_spent;
 
   // INPUT MODEL STATE
   logic [NUM_PORTS-1:0] joined;
@@ -94,6 +95,15 @@ module ck_alloc_tb;
   int join_flit[NUM_PORTS];
 
   assign in_busy = joined;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_spent
+    assign credit_spent[port] = take[port].valid || out_load[port] || out_restart[port];
+  end
+
+  // A grant leaves the bids one cycle late, as in the input buffer.
+  logic [NUM_PORTS-1:0] taking = '0;
+  ck_vc_t taking_vc[NUM_PORTS];
+  int taking_slot[NUM_PORTS];
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -113,6 +123,7 @@ module ck_alloc_tb;
       .arrive_place(arrive_place),
       .credit_state(credit_state),
       .out_busy    (out_busy),
+      .credit_spent(credit_spent),
       .grant       (grant),
       .req         (vc_req),
       .head_ports  (head_ports),
@@ -408,6 +419,12 @@ module ck_alloc_tb;
       logic     [NUM_PORTS-1:0] next_xbar_valid;
       ck_flit_t [NUM_PORTS-1:0] next_xbar_flit;
 
+      // Grants of the cycle before leave the queues
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (taking[port]) vc_queue[port][taking_vc[port]].delete(taking_slot[port]);
+        taking[port] = 1'b0;
+      end
+
       // Input reads and grants
       next_xbar_valid = '0;
       next_xbar_flit  = '0;
@@ -430,7 +447,9 @@ module ck_alloc_tb;
             fail($sformatf("grant without a packet at input %0d", port));
           end else begin
             id = vc_queue[port][grant[port].in_vc][grant[port].second];
-            vc_queue[port][grant[port].in_vc].delete(int'(grant[port].second));
+            taking[port]      = 1'b1;
+            taking_vc[port]   = grant[port].in_vc;
+            taking_slot[port] = int'(grant[port].second);
             packets[id].granted = cycle;
             joined[port]    <= 1'b1;
             remaining[port] <= packets[id].len + 1;

@@ -72,6 +72,9 @@ module ck_ibuf_harness
   // MODEL STATE
   packet_t queue[NUM_VCS][$];  // waiting for a grant, arrival order
   packet_t granted[$];  // granted, flits not yet all out
+  bit taking;  // grant of the cycle before, still on its list
+  int taking_vc;
+  int taking_rank;
   int out_index;
   int held[NUM_VCS];  // packets from header to free
   int credits;  // packets sent and not yet freed
@@ -239,7 +242,9 @@ module ck_ibuf_harness
     grant = '0;
     if (busy && !last) return;
     if ($urandom_range(99) >= grant_pct) return;
-    for (int vc = 0; vc < int'(NUM_VCS); vc++) if (bid[vc][0].valid) choices.push_back(vc);
+    for (int vc = 0; vc < int'(NUM_VCS); vc++) begin
+      if (bid[vc][0].valid && !(taking && vc == taking_vc)) choices.push_back(vc);
+    end
     if (choices.size() == 0) return;
     begin
       int                                   vc;
@@ -333,6 +338,9 @@ module ck_ibuf_harness
       fail("slot released without a tail");
     end
 
+    // A grant leaves the bids one cycle after it is made.
+    if (taking) queue[taking_vc].delete(taking_rank);
+    taking = 1'b0;
     if (grant.valid) begin
       int      rank;
       packet_t pkt;
@@ -341,7 +349,9 @@ module ck_ibuf_harness
         fail("grant without a packet");
       end else begin
         pkt = queue[grant.in_vc][rank];
-        queue[grant.in_vc].delete(rank);
+        taking      = 1'b1;
+        taking_vc   = int'(grant.in_vc);
+        taking_rank = rank;
         pkt.out_port = grant.out_port;
         pkt.out_vc   = grant.out_vc;
         granted.push_back(pkt);

@@ -302,11 +302,26 @@ module ck_ibuf
   end
 
   // VC LIST UPDATE
-  // A grant takes the head or the second packet off its list at the grant edge, so the next
-  // cycle's bids no longer show it. A header written in the same cycle is appended after that.
-  // A cycle makes at most two link writes, one that unlinks a second packet taken and one that
-  // appends a header. Their addresses are decoded from registers, and the late grant only
-  // selects and enables them.
+  // A grant is registered and takes its packet off the list one cycle later, so the lists and
+  // bids are updated from flops only. The allocator leaves the granted VC out for that cycle. A
+  // header written in the same cycle is appended after the take. A cycle makes at most two
+  // link writes, one that unlinks a second packet taken and one that appends a header.
+  logic   taken_valid;  // grant of the cycle before, taken off the lists now
+  ck_vc_t taken_vc;
+  logic   taken_second;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid  <= 1'b0;
+      taken_vc     <= '0;
+      taken_second <= 1'b0;
+    end else begin
+      taken_valid  <= grant.valid;
+      taken_vc     <= grant.in_vc;
+      taken_second <= grant.second;
+    end
+  end
+
   logic [NUM_VCS-1:0] list_take;
   logic [NUM_VCS-1:0] list_take_second;
   logic [NUM_VCS-1:0] list_append;
@@ -326,8 +341,8 @@ module ck_ibuf
 
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      list_take[vc] = grant.valid && grant.in_vc == ck_vc_t'(vc);
-      list_take_second[vc] = list_take[vc] && grant.second;
+      list_take[vc] = taken_valid && taken_vc == ck_vc_t'(vc);
+      list_take_second[vc] = list_take[vc] && taken_second;
       list_append[vc] = wr_head && in_flit.vc == ck_vc_t'(vc);
       second_is_tail[vc] = vc_second[vc] == vc_tail[vc];
     end
@@ -337,26 +352,24 @@ module ck_ibuf
   assign append_vc = in_flit.vc;
   assign append_after_one = vc_count[append_vc] == count_t'(1);
   assign append_after_more = vc_count[append_vc] > count_t'(1);
-  assign append_behind_head = grant.second && grant.in_vc == append_vc && second_is_tail[append_vc];
+  assign append_behind_head = taken_second && taken_vc == append_vc && second_is_tail[append_vc];
   assign append_link = wr_head && (append_after_more
-      || (append_after_one && !(grant.valid && grant.in_vc == append_vc)));
+      || (append_after_one && !(taken_valid && taken_vc == append_vc)));
 
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) vc_third[vc] = slot_next[vc_second[vc]];
   end
 
-  // Both link addresses come from the VC numbers alone, which the allocator settles well before
-  // the grant's valid bit, so the valid bit only enables the writes.
-  assign unlink      = grant.valid && grant.second;
-  assign unlink_next = vc_third[grant.in_vc];
+  assign unlink      = taken_valid && taken_second;
+  assign unlink_next = vc_third[taken_vc];
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      unlink_hot[slot]      = vc_head[grant.in_vc] == slot_t'(slot);
+      unlink_hot[slot]      = vc_head[taken_vc] == slot_t'(slot);
       append_tail_hot[slot] = vc_tail[append_vc] == slot_t'(slot);
       append_head_hot[slot] = vc_head[append_vc] == slot_t'(slot);
     end
-    append_hot = grant.valid && append_behind_head ? append_head_hot : append_tail_hot;
+    append_hot = taken_valid && append_behind_head ? append_head_hot : append_tail_hot;
     for (int slot = 0; slot < SLOTS; slot++) begin
       next_d[slot] = slot_next[slot];
       if (unlink && unlink_hot[slot]) next_d[slot] = unlink_next;
@@ -392,7 +405,7 @@ module ck_ibuf
 
   // BIDS
   // The head and second packet of every VC, with their bids, are kept in flops so that the
-  // allocator starts from registers. The third packet is looked up ahead of the grant.
+  // allocator starts from registers. The third packet is looked up ahead of the take.
   assign new_bid = '{valid: 1'b1, len: in_hdr.len, route: in_route};
   assign arrive_bid = new_bid;
   assign arrive_vc = in_flit.vc;
@@ -422,8 +435,8 @@ module ck_ibuf
             route: slot_route[vc_third[vc]]
         };
 
-    assign take_head = grant.valid && grant.in_vc == ck_vc_t'(vc) && !grant.second;
-    assign take_second = grant.valid && grant.in_vc == ck_vc_t'(vc) && grant.second;
+    assign take_head = taken_valid && taken_vc == ck_vc_t'(vc) && !taken_second;
+    assign take_second = taken_valid && taken_vc == ck_vc_t'(vc) && taken_second;
     assign append = wr_head && in_flit.vc == ck_vc_t'(vc);
     assign count_zero = vc_count[vc] == '0;
     assign count_one = vc_count[vc] == count_t'(1);
@@ -434,8 +447,7 @@ module ck_ibuf
       append && count_two, append && count_one, append && count_one, append && count_zero
     };
 
-    // The next head and second are prepared for each grant case from registers, so the late
-    // grant only selects among them.
+    // Next head and second per grant case
     always_comb begin
       head_slot_none  = vc_head[vc];
       head_bid_none   = bid[vc][0];
@@ -557,7 +569,8 @@ module ck_ibuf
     check_seen = free_mask;
     check_dup  = 1'b0;
     check_used = '0;
-    if (jn_active) begin
+    // A packet granted in the cycle before is still on its list.
+    if (jn_active && !taken_valid) begin
       check_dup           = check_seen[jn_slot];
       check_seen[jn_slot] = 1'b1;
       check_used          = check_used + 1'b1;
@@ -626,6 +639,9 @@ module ck_ibuf
   a_length_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_head |-> in_hdr.len <= LEN_W'(MAX_PAYLOAD));
+  a_granted_vc_left_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant.valid && taken_valid |-> grant.in_vc != taken_vc);
   a_grant_input_free :
   assert property (@(posedge clk) disable iff (!rst_n) grant.valid |-> !jn_active || rd_tail);
   a_grant_has_bid :

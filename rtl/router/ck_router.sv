@@ -58,6 +58,7 @@ module ck_router
   logic             [NUM_PORTS-1:0]                             head_demand;
   logic             [NUM_PORTS-1:0]                             out_enable;
   logic             [NUM_PORTS-1:0]                             out_busy_or_off;
+  logic             [NUM_PORTS-1:0]                             credit_spent;
 
   logic             [NUM_PORTS-1:0]                             in_clk_on;
   logic             [NUM_PORTS-1:0]                             in_clk;
@@ -119,9 +120,7 @@ module ck_router
   always_comb begin
     head_demand = '0;
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
-      for (int vc = 0; vc < NUM_VCS; vc++) begin
-        if (bid[in_port][vc][0].valid) head_demand = head_demand | head_ports[in_port][vc];
-      end
+      for (int vc = 0; vc < NUM_VCS; vc++) head_demand = head_demand | head_ports[in_port][vc];
     end
   end
 
@@ -160,6 +159,10 @@ module ck_router
   end
 
   // ALLOCATION
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_spent
+    assign credit_spent[port] = take[port].valid || out_load[port] || out_restart[port];
+  end
+
   ck_vcalloc #(
       .CFG(CFG)
   ) u_vcalloc (
@@ -168,6 +171,7 @@ module ck_router
       .bid         (bid),
       .credit_state(credit_state),
       .out_busy    (out_busy_or_off),
+      .credit_spent(credit_spent),
       .grant       (grant),
       .arrive_bid  (arrive_bid),
       .arrive_vc   (arrive_vc),

@@ -9,11 +9,12 @@ module ck_vcalloc
     input ck_bid_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] bid,  // per input, 0 head, 1 second
     input ck_credit_state_t [NUM_PORTS-1:0] credit_state,  // per output
     input logic [NUM_PORTS-1:0] out_busy,  // per output, registered
+    input logic [NUM_PORTS-1:0] credit_spent,  // per output, credit state may drop next cycle
     input ck_grant_t [NUM_PORTS-1:0] grant,  // per input
     input ck_bid_t [NUM_PORTS-1:0] arrive_bid,  // header written this cycle
     input ck_vc_t [NUM_PORTS-1:0] arrive_vc,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0][3:0] arrive_place,  // where it lands, per case
-    output ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] req,
+    output ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] req,  // registered
     output logic [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] head_ports,  // head candidates
     output logic [NUM_PORTS-1:0] stall  // per input
 );
@@ -96,30 +97,36 @@ module ck_vcalloc
   endfunction
 
   // CHOICES FOR THE NEXT CYCLE
-  // Each choice is made one cycle ahead for the bid that will stand in its place, from this
-  // cycle's credits, and then only checked against its bid and the credits of its own cycle.
-  // This keeps the VC choice off the allocation path. A packet moving up to second place after
-  // a grant has no choice for that one cycle.
+  // Each request is made one cycle ahead for the bid that will stand in its place, from this
+  // cycle's credits, and registered, so switch allocation starts from flops. The input buffer
+  // applies a grant to its bids one cycle late, so the choices follow the grant of the cycle
+  // before. A packet moving up to second place by a grant has no choice for that one cycle.
+  ck_grant_t  [NUM_PORTS-1:0]                   grant_q;  // applied to the bids this cycle
   ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] choice_now;
   ck_vc_req_t [NUM_PORTS-1:0]                   choice_arrive;
   ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] choice_next;
-  ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] choice_q;
+  ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] req_next;
+  age_t       [NUM_PORTS-1:0][NUM_VCS-1:0]      age_next;
 
   always_comb begin
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
       choice_arrive[in_port] = choose(arrive_bid[in_port].route, arrive_vc[in_port], 1'(in_port),
                                       credit_state, out_busy);
+      choice_arrive[in_port].valid &= arrive_bid[in_port].valid;
+      choice_arrive[in_port].len = arrive_bid[in_port].len;
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         logic take_head;
         logic take_second;
         for (int slot = 0; slot < 2; slot++) begin
           choice_now[in_port][vc][slot] = choose(bid[in_port][vc][slot].route, ck_vc_t'(vc),
                                                  1'(in_port), credit_state, out_busy);
+          choice_now[in_port][vc][slot].valid &= bid[in_port][vc][slot].valid;
+          choice_now[in_port][vc][slot].len = bid[in_port][vc][slot].len;
         end
-        take_head = grant[in_port].valid && grant[in_port].in_vc == ck_vc_t'(vc)
-            && !grant[in_port].second;
-        take_second = grant[in_port].valid && grant[in_port].in_vc == ck_vc_t'(vc)
-            && grant[in_port].second;
+        take_head = grant_q[in_port].valid && grant_q[in_port].in_vc == ck_vc_t'(vc)
+            && !grant_q[in_port].second;
+        take_second = grant_q[in_port].valid && grant_q[in_port].in_vc == ck_vc_t'(vc)
+            && grant_q[in_port].second;
         if (take_head) begin
           choice_next[in_port][vc][0] = arrive_place[in_port][vc][1] ? choice_arrive[in_port]
               : choice_now[in_port][vc][1];
@@ -140,76 +147,72 @@ module ck_vcalloc
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) choice_q <= '0;
-    else choice_q <= choice_next;
-  end
-
   // REQUESTS
-  // A choice is checked against the route of its bid as well as the credits, so a choice made
-  // for another packet can never be granted. It sits beside the credit check, off the path.
+  // A request counts on the credit state of the cycle in which it was chosen. That state can
+  // only drop through a take, a restart or a load at the same output, so any of those withdraws
+  // the request for a cycle, and a VC granted now waits a cycle for its bids to be updated.
   always_comb begin
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
+        logic granted;
+        granted = grant[in_port].valid && grant[in_port].in_vc == ck_vc_t'(vc);
         for (int slot = 0; slot < 2; slot++) begin
-          ck_vc_req_t       choice;
-          ck_credit_state_t state;
-          ck_route_t        route;
-          logic             adaptive;
-          logic             legal;
-          logic             need_two;
-          choice = choice_q[in_port][vc][slot];
-          route = bid[in_port][vc][slot].route;
-          state = credit_state[choice.out_port];
-          adaptive = !route.eject && route.adapt_ports != '0;
-          need_two = route.esc_enter || adaptive;
-          legal = choice.out_port == route.dor_port &&
-              choice.out_vc == ck_vc(route.cls, route.eject ? KIND_D0 : route.dor_kind);
-          if (adaptive) begin
-            legal = (choice.out_port == route.dor_port && choice.out_vc == ck_vc(route.cls, KIND_E))
-                || (ck_port_is_link(choice.out_port) && route.adapt_ports[
-                    choice.out_port[PORT_W-1:0]] && (choice.out_vc == ck_vc(route.cls, KIND_A0) ||
-                                                     choice.out_vc == ck_vc(route.cls, KIND_A1)));
-          end
-          choice.valid = choice.valid && bid[in_port][vc][slot].valid && legal
-              && state.avail[choice.out_vc]
-              && !(ck_vc_kind(choice.out_vc) == KIND_E && need_two &&
-              state.esc_free[route.cls] != 2'd2);
-          choice.len = bid[in_port][vc][slot].len;
-          choice.old = slot == 0 && age[in_port][vc] == '1;
-          req[in_port][vc][slot] = choice;
+          ck_vc_req_t next;
+          next = choice_next[in_port][vc][slot];
+          next.valid = next.valid && !granted && !credit_spent[next.out_port];
+          next.old = slot == 0 && age_next[in_port][vc] == '1;
+          req_next[in_port][vc][slot] = next;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req     <= '0;
+      grant_q <= '0;
+    end else begin
+      req     <= req_next;
+      grant_q <= grant;
     end
   end
 
   // HEAD CANDIDATES
   // Kept apart from the requests, which depend on the output state, so that out_demand is
-  // plainly a function of the bids alone.
+  // plainly a function of the bids alone. A head granted in the cycle before is gone.
   always_comb begin
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
         head_ports[in_port][vc] = NUM_PORTS'(bid[in_port][vc][0].route.adapt_ports);
         head_ports[in_port][vc][bid[in_port][vc][0].route.dor_port] = 1'b1;
+        if (!bid[in_port][vc][0].valid || (grant_q[in_port].valid && !grant_q[in_port].second
+            && grant_q[in_port].in_vc == ck_vc_t'(vc))) begin
+          head_ports[in_port][vc] = '0;
+        end
       end
     end
   end
 
   // HEAD AGE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age <= '0;
-    end else begin
-      for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
-        for (int vc = 0; vc < NUM_VCS; vc++) begin
-          logic head_granted;
-          head_granted = grant[in_port].valid && !grant[in_port].second
-                      && grant[in_port].in_vc == ck_vc_t'(vc);
-          if (!bid[in_port][vc][0].valid || head_granted) age[in_port][vc] <= '0;
-          else if (age[in_port][vc] != '1) age[in_port][vc] <= age[in_port][vc] + 1'b1;
-        end
+  // A head granted now, or granted in the cycle before and still shown, starts again from zero.
+  always_comb begin
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        logic head_granted;
+        head_granted = (grant[in_port].valid && !grant[in_port].second
+                        && grant[in_port].in_vc == ck_vc_t'(vc))
+            || (grant_q[in_port].valid && !grant_q[in_port].second
+                && grant_q[in_port].in_vc == ck_vc_t'(vc));
+        age_next[in_port][vc] = age[in_port][vc];
+        if (!bid[in_port][vc][0].valid || head_granted) age_next[in_port][vc] = '0;
+        else if (age[in_port][vc] != '1) age_next[in_port][vc] = age[in_port][vc] + 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) age <= '0;
+    else age <= age_next;
   end
 
   // STALL EVENTS
@@ -224,6 +227,30 @@ module ck_vcalloc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A request names a port and VC that its own bid may take, with the bubble test met.
+  function automatic logic legal(input ck_route_t route, input ck_port_e out_port,
+                                 input ck_vc_t out_vc,
+                                 input ck_credit_state_t [NUM_PORTS-1:0] credits);
+    logic adaptive;
+    logic need_two;
+    logic ok;
+    adaptive = !route.eject && route.adapt_ports != '0;
+    need_two = route.esc_enter || adaptive;
+    ok = out_port == route.dor_port &&
+        out_vc == ck_vc(route.cls, route.eject ? KIND_D0 : route.dor_kind);
+    if (adaptive) begin
+      ok = (out_port == route.dor_port && out_vc == ck_vc(route.cls, KIND_E)) ||
+          (ck_port_is_link(out_port) && route.adapt_ports[out_port[PORT_W-1:0]] &&
+           (out_vc == ck_vc(route.cls, KIND_A0) || out_vc == ck_vc(route.cls, KIND_A1)));
+    end
+    if (ck_vc_kind(
+            out_vc
+        ) == KIND_E && need_two && credits[out_port].esc_free[route.cls] != 2'd2) begin
+      ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
   for (genvar in_port = 0; in_port < NUM_PORTS; in_port++) begin : g_check
     for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
       for (genvar slot = 0; slot < 2; slot++) begin : g_slot
@@ -240,6 +267,16 @@ module ck_vcalloc
         ) == KIND_E && !bid[in_port][vc][slot].route.eject |-> ck_vc_kind(
             req[in_port][vc][slot].out_vc
         ) == KIND_E);
+        a_legal_choice :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          req[in_port][vc][slot].valid |-> bid[in_port][vc][slot].valid
+            && req[in_port][vc][slot].len == bid[in_port][vc][slot].len
+            && legal(
+            bid[in_port][vc][slot].route,
+            req[in_port][vc][slot].out_port,
+            req[in_port][vc][slot].out_vc,
+            credit_state
+        ));
         a_with_credit :
         assert property (@(posedge clk) disable iff (!rst_n)
           req[in_port][vc][slot].valid |->

@@ -103,7 +103,7 @@ timing processes take gcc too long to optimize.
 |---|---|---|---|
 | header through the router at zero load | at most 4 cycles | 4 cycles | `router_latency` |
 | command to first flit on a torus link, memory at minimum latency | at most 14 cycles | 10 cycles | `top_latency` |
-| single router, uniform random maximum packets, lowest output | 85 % on every run | 87.7 % to 90.6 % over eight seeds, 20,000-cycle window | `router_throughput`, `router_throughput_2` to `_8` |
+| single router, uniform random maximum packets, lowest output | 85 % on every run | 88.0 % to 91.1 % over eight seeds, 20,000-cycle window | `router_throughput`, `router_throughput_2` to `_8` |
 | AXI read data channel busy, injection at full load | 95 % | 100 % eager, 100 % with rendezvous | `inject_unit_throughput`, `inject_unit_rdv_throughput` |
 | AXI write channel busy, both host outputs loaded | 95 % | 99.8 % | `eject_unit_throughput` |
 | link words other than headers and payload, both directions at full rate | none needed | 0.00 %, no replay-buffer stall | `link_unit_full_rate` |
