@@ -127,8 +127,9 @@ timing processes take gcc too long to optimize.
   ends in the grant's update of the input buffer's bids (about 1,000 ps). The earlier loop through
   the power manager's clock enables is gone, and the counters of `ck_csr` now pass (+53 ps). A
   synthesis of `ck_router` alone (not a make target) had given +615 ps, and the cause of the
-  difference from the block-level run is not known. Moving the credit check into the registered
-  choice, or registering the bid update after the grant, is the next step.
+  difference from the block-level run is not known. The credit check has since moved into the
+  registered VC choice and the bid update now follows the grant by a cycle, which takes that path
+  apart. The figures above are from before that change, and no synthesis of it has finished yet.
 - Idle power is 47.2 % of loaded power against the 10 % target (`make power` on the netlist of the
   -709 ps run, 2 x 2 x 2 torus activity, node 4, 40 % offered load 19.8 mW, idle with every port
   in low power 9.4 mW). The previous netlist, without the interface clock gates, gave 65.4 %, and
