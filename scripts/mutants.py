@@ -275,8 +275,8 @@ def run_one(session, row, tests, baseline, names=None):
 
 def proof(row):
     """The proof file that the row's waiver names, where one exists."""
-    for word in row.get("waiver", "").replace("(", " ").replace(")", " ").replace(",", " ").split():
-        if word.endswith(".sby") and os.path.exists(os.path.join(ROOT, word)):
+    for word in re.findall(r"[\w./-]+\.sby", row.get("waiver", "")):
+        if os.path.exists(os.path.join(ROOT, word)):
             return word
     return None
 

@@ -85,12 +85,12 @@ and `make pnr`. See Known issues.
 | `make elab` | Yosys (read_slang) elaboration, fails on any latch other than the clock gates', a combinational loop, or an undriven or multiply driven net |
 | `make test` | builds each testbench once and runs every test in `dv/*/tests.list` in parallel with Verilator, assertions on, random initial state, fixed seeds; `make test TESTS=regex` runs a subset |
 | `make formal` | SymbiYosys k-induction proof that planted fault M21 is equivalent, with a cover that shows the two copies differ |
-| `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test |
+| `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test; `scripts/mutants.py locate` follows rows whose lines moved or whose files were split, `find` runs one row against several tests, and `apply` writes a copy with one row applied |
 | `make torus` | the 200,000-cycle 4 x 4 x 2 runs of `dv/torus/long.list` (outside CI) |
 | `make synth` | OpenROAD flow synthesis of the full-size design on ASAP7 with its SRAM macros, then OpenSTA at the slow corner (outside CI) |
 | `make power` | OpenSTA power of the synthesized netlist with simulated activity, loaded and idle (outside CI) |
 | `make model` | rumur models of the link retry, credit and low-power protocol (outside CI) |
-| `.ci/run` | lint, elab, formal, test and mutants, ending with `N passed, N failed` (224 passed, 0 failed on the last run) |
+| `.ci/run` | lint, elab, test, coverage, formal and mutants on one pool of cores, ending with `N passed, N failed`; a missing target or summary is a failure |
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, OpenROAD flow scripts with
 OpenSTA, Python 3 and rumur. The torus testbench is built with C++ optimization and one Verilator
@@ -155,16 +155,19 @@ timing processes take gcc too long to optimize.
   that an input holding an output makes no other bid until the hold becomes a grant.
 - Demand that arrives after a side has committed to low power still costs up to about 630 cycles,
   set by the PHY's 256-cycle entry limit.
-- Planted test faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): every
-  row is killed except M06 and M21. M06 is waived as equivalent with its reason, not proved. M21
-  (a reset value in the link receiver) is proved equivalent by k-induction on the receiver (`make
-  formal`, run by `.ci/run`); the step from the receiver to `ck_link` is argued from its readers,
-  not proved. M27 is killed only through the design's own assertion in the eject unit bench,
-  because no difference reaches the ports of `ck_icn`.
+- Planted test faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): every row
+  is killed except M06 and M21, which are proved equivalent, so no row is waived. M06 (a constant in
+  `ck_route`) is proved with `ck_vcalloc`, its only reader, for every bid and arriving header of a
+  router (`dv/mutants/esc_enter.sby`); that `ck_ibuf` stores routes unchanged is read from the RTL,
+  not proved. M21 (a reset value in the link receiver) is proved equivalent by k-induction on the
+  receiver (`make formal`, run by `.ci/run`); the step from the receiver to `ck_link` is argued from
+  its readers, not proved. M27 is killed only through the design's own assertion in the eject unit
+  bench, because no difference reaches the ports of `ck_icn`.
 - A CTS or NACK still waits one cycle in the header stage when an ACK enters the response queue in
   the same cycle.
 - Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker entry
   is not detected.
 - `.ci/run` took 12.7 minutes on a clean clone with an empty HOME on 8 cores (224 passed, 0
-  failed, with the known failure `router_second_bid` and the two waived planted faults reported),
-  against an aim of ten minutes.
+  failed, with the known failure `router_second_bid` and the two waived planted faults reported)
+  before coverage and the block's proofs joined it. The run with them has not been timed against
+  the aim of thirty minutes.
