@@ -202,7 +202,8 @@ module ck_ibuf_formal
 
   // DOWNSTREAM GRANTS
   // A grant names a bid that is there, at an input that is free or reads its tail, keeps the
-  // class, and takes a second packet only to a port its head could not use.
+  // class, and takes a second packet only to a port its head could not use. The VC granted in
+  // the cycle before is left out, because its bids are updated one cycle late.
   ck_route_t head_route;
 
   assign head_route = bid[grant_vc][0].route;
@@ -215,6 +216,7 @@ module ck_ibuf_formal
     grant.out_port = grant_port;
     grant.out_vc   = grant_out_vc;
     if (grant.valid) begin
+      assume (!(u_ibuf.grant_q.valid && u_ibuf.grant_q.in_vc == grant_vc));
       assume (grant_vc < ck_vc_t'(NUM_VCS));
       assume (grant_out_vc < ck_vc_t'(NUM_VCS));
       assume (bid[grant_vc][grant_second].valid);
@@ -399,7 +401,8 @@ module ck_ibuf_formal
     seen       = u_ibuf.free_mask;
     seen_twice = 1'b0;
     listed     = 0;
-    if (u_ibuf.jn_active) begin
+    // A packet granted in the cycle before is read already and leaves its list only now.
+    if (u_ibuf.jn_active && !u_ibuf.grant_q.valid) begin
       seen_twice           = seen[u_ibuf.jn_slot];
       seen[u_ibuf.jn_slot] = 1'b1;
       listed               = listed + 1;

@@ -6,15 +6,14 @@ module ck_vcalloc_formal
     localparam int unsigned KINDS = 3
 ) (
     input logic                                  clk,
-    input logic [INPUTS-1:0][KINDS-1:0][1:0]     bid_valid,
-    input logic [INPUTS-1:0][KINDS-1:0][1:0][LEN_W-1:0] bid_len,
-    input ck_port_e [INPUTS-1:0][KINDS-1:0][1:0] bid_la_port,
-    input logic [INPUTS-1:0][KINDS-1:0][1:0][5:0] bid_la_prod,
+    input logic [INPUTS-1:0][KINDS-1:0][LEN_W-1:0] third_len,
+    input ck_port_e [INPUTS-1:0][KINDS-1:0]      third_la_port,
+    input logic [INPUTS-1:0][KINDS-1:0][5:0]     third_la_prod,
     input logic [INPUTS-1:0]                     arrive_valid,
     input logic [INPUTS-1:0][1:0]                arrive_kind,
+    input logic [INPUTS-1:0][LEN_W-1:0]          arrive_len,
     input ck_port_e [INPUTS-1:0]                 arrive_la_port,
     input logic [INPUTS-1:0][5:0]                arrive_la_prod,
-    input logic [INPUTS-1:0][NUM_VCS-1:0][3:0]   arrive_place_in,
     input logic [INPUTS-1:0]                     grant_go,
     input logic [INPUTS-1:0][1:0]                grant_kind,
     input logic [INPUTS-1:0]                     grant_second,
@@ -50,33 +49,21 @@ module ck_vcalloc_formal
   ck_vc_t  [NUM_PORTS-1:0]                   arrive_vc;
   logic    [NUM_PORTS-1:0][NUM_VCS-1:0][3:0] arrive_place;
 
+  // INPUT BUFFERS
+  // Each input VC keeps its packet count and the bids of its head and second packet the way
+  // ck_ibuf does: a grant takes its packet off one cycle later, the second moves up, and a
+  // header arriving is placed at the first free position. A third packet's bid is any route.
+  localparam int unsigned PKTS_W = 3;
+
+  ck_grant_t [NUM_PORTS-1:0] grant;
+  ck_grant_t [NUM_PORTS-1:0] grant_q;
+  ck_bid_t   [1:0]           held      [INPUTS][KINDS];
+  ck_bid_t                   arrive_one[INPUTS];
+  logic      [3:0]           place     [INPUTS][KINDS];
+
   for (genvar input_index = 0; input_index < INPUTS; input_index++) begin : g_input
-    for (genvar kind = 0; kind < KINDS; kind++) begin : g_kind
-      for (genvar slot = 0; slot < 2; slot++) begin : g_slot
-        ck_route_t route;
-
-        ck_route #(
-            .IN_PORT(IN_PORT[input_index])
-        ) u_route (
-            .route_cfg(route_cfg),
-            .in_vc    (IN_VC[kind]),
-            .la_port  (bid_la_port[input_index][kind][slot]),
-            .la_prod  (bid_la_prod[input_index][kind][slot]),
-            .route    (route)
-        );
-
-        always_comb begin
-          bid[IN_PORT[input_index]][IN_VC[kind]][slot] = '{
-              valid: bid_valid[input_index][kind][slot] && (slot == 0
-                                                            || bid_valid[input_index][kind][0]),
-              len: bid_len[input_index][kind][slot],
-              route: route
-          };
-        end
-      end
-    end
-
     ck_route_t arrive_route;
+    ck_bid_t   new_bid;
 
     ck_route #(
         .IN_PORT(IN_PORT[input_index])
@@ -88,26 +75,97 @@ module ck_vcalloc_formal
         .route    (arrive_route)
     );
 
+    assign new_bid = '{valid: arrive_valid[input_index], len: arrive_len[input_index],
+                       route: arrive_route};
+
     always_comb begin
-      arrive_bid[IN_PORT[input_index]] = '{valid: arrive_valid[input_index], len: '0,
-                                           route: arrive_route};
-      arrive_vc[IN_PORT[input_index]] = IN_VC[arrive_kind[input_index]];
-      arrive_place[IN_PORT[input_index]] = arrive_valid[input_index]
-          ? arrive_place_in[input_index] : '0;
       assume (arrive_kind[input_index] < 2'(KINDS));
+      assume (arrive_len[input_index] <= LEN_W'(MAX_PAYLOAD));
+    end
+
+    assign arrive_one[input_index] = new_bid;
+
+    for (genvar kind = 0; kind < KINDS; kind++) begin : g_kind
+      ck_route_t                third_route;
+      ck_bid_t                  third_bid;
+      logic       [PKTS_W-1:0]  count;
+      logic                     append;
+      logic                     take_head;
+      logic                     take_second;
+
+      ck_route #(
+          .IN_PORT(IN_PORT[input_index])
+      ) u_third_route (
+          .route_cfg(route_cfg),
+          .in_vc    (IN_VC[kind]),
+          .la_port  (third_la_port[input_index][kind]),
+          .la_prod  (third_la_prod[input_index][kind]),
+          .route    (third_route)
+      );
+
+      assign third_bid = '{valid: 1'b1, len: third_len[input_index][kind], route: third_route};
+      assign append = arrive_valid[input_index] && arrive_kind[input_index] == 2'(kind);
+      assign take_head = grant_q[IN_PORT[input_index]].valid
+          && grant_q[IN_PORT[input_index]].in_vc == IN_VC[kind]
+          && !grant_q[IN_PORT[input_index]].second;
+      assign take_second = grant_q[IN_PORT[input_index]].valid
+          && grant_q[IN_PORT[input_index]].in_vc == IN_VC[kind]
+          && grant_q[IN_PORT[input_index]].second;
+
+      always_comb begin
+        assume (third_len[input_index][kind] <= LEN_W'(MAX_PAYLOAD));
+        if (append) assume (count != '1);
+      end
+
+      assign place[input_index][kind] = {
+        append && count == PKTS_W'(2), append && count == PKTS_W'(1),
+        append && count == PKTS_W'(1), append && count == '0
+      };
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held[input_index][kind] <= '0;
+          count                   <= '0;
+        end else begin
+          count <= count + PKTS_W'(append) - PKTS_W'(take_head || take_second);
+          if (take_head) begin
+            held[input_index][kind][0] <= count == PKTS_W'(1) ? (append ? new_bid : '0)
+                                        : held[input_index][kind][1];
+          end else if (!take_second && count == '0 && append) begin
+            held[input_index][kind][0] <= new_bid;
+          end
+          if (take_head || take_second) begin
+            held[input_index][kind][1] <= count == PKTS_W'(2) ? (append ? new_bid : '0)
+                                        : count > PKTS_W'(2) ? third_bid : '0;
+          end else if (count == PKTS_W'(1) && append) begin
+            held[input_index][kind][1] <= new_bid;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grant_q <= '0;
+    else grant_q <= grant;
+  end
+
+  always_comb begin
+    arrive_bid = '0;
+    arrive_vc  = '0;
+    for (int input_index = 0; input_index < INPUTS; input_index++) begin
+      arrive_bid[IN_PORT[input_index]] = arrive_one[input_index];
+      arrive_vc[IN_PORT[input_index]]  = IN_VC[arrive_kind[input_index]];
     end
   end
 
   always_comb begin
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      if (port != PORT_H0 && port != PORT_XM) begin
-        bid[port]          = '0;
-        arrive_bid[port]   = '0;
-        arrive_vc[port]    = '0;
-        arrive_place[port] = '0;
-      end
-      for (int vc = 0; vc < NUM_VCS; vc++) begin
-        if (vc != KIND_A0 && vc != KIND_E && vc != KIND_D0) bid[port][vc] = '0;
+    bid          = '0;
+    arrive_place = '0;
+    for (int input_index = 0; input_index < INPUTS; input_index++) begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        bid[IN_PORT[input_index]][IN_VC[kind]]          = held[input_index][kind];
+        arrive_place[IN_PORT[input_index]][IN_VC[kind]] = place[input_index][kind];
       end
     end
   end
@@ -151,7 +209,6 @@ module ck_vcalloc_formal
   end
 
   // ALLOCATOR
-  ck_grant_t  [NUM_PORTS-1:0]                             grant;
   ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0]           req;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] head_ports;
   logic       [NUM_PORTS-1:0]                             stall;
@@ -162,6 +219,7 @@ module ck_vcalloc_formal
       .bid         (bid),
       .credit_state(credit_state),
       .out_busy    (out_busy),
+      .credit_spent(take_valid),
       .grant       (grant),
       .arrive_bid  (arrive_bid),
       .arrive_vc   (arrive_vc),
