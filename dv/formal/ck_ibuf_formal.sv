@@ -216,7 +216,7 @@ module ck_ibuf_formal
     grant.out_port = grant_port;
     grant.out_vc   = grant_out_vc;
     if (grant.valid) begin
-      assume (!(u_ibuf.grant_q.valid && u_ibuf.grant_q.in_vc == grant_vc));
+      assume (!(u_ibuf.taken_valid && u_ibuf.taken_vc == grant_vc));
       assume (grant_vc < ck_vc_t'(NUM_VCS));
       assume (grant_out_vc < ck_vc_t'(NUM_VCS));
       assume (bid[grant_vc][grant_second].valid);
@@ -402,7 +402,7 @@ module ck_ibuf_formal
     seen_twice = 1'b0;
     listed     = 0;
     // A packet granted in the cycle before is read already and leaves its list only now.
-    if (u_ibuf.jn_active && !u_ibuf.grant_q.valid) begin
+    if (u_ibuf.jn_active && !u_ibuf.taken_valid) begin
       seen_twice           = seen[u_ibuf.jn_slot];
       seen[u_ibuf.jn_slot] = 1'b1;
       listed               = listed + 1;
