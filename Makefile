@@ -142,7 +142,7 @@ $(POWER)/sim/sim: $(POWER_SOURCES)
 
 # FORMAL
 # The proofs of dv/formal, three at a time, each task named file.task, and the equivalence of
-# planted fault M21 by k-induction with a cover that shows the two copies differ. A task passes
+# planted faults M21 (k-induction, with a cover that shows the two copies differ) and M06. A task passes
 # only when sby reports PASS, so a failed, undecided or broken proof fails the target.
 FORMAL_TASKS := ck_link.bmc ck_link.cover ck_eject.bmc ck_eject.cover ck_ibuf.slots ck_ibuf.flits \
   ck_ibuf.cover ck_swalloc.prove ck_swalloc.cover ck_vcalloc.bmc ck_vcalloc.cover \
@@ -151,10 +151,17 @@ FORMAL_JOBS ?= 3
 
 formal:
 	mkdir -p $(BUILD)/formal
-	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -k $(addprefix formal-,$(FORMAL_TASKS) nak_reset)
+	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -k $(addprefix formal-,$(FORMAL_TASKS) nak_reset esc_enter)
 
 formal-nak_reset:
 	set -o pipefail; sby -f --prefix $(BUILD)/formal/nak_reset dv/link_unit/nak_reset.sby \
+	  | grep -E 'summary|DONE'
+
+# Planted fault M06 against the original, on a copy with the fault applied.
+formal-esc_enter:
+	rm -rf $(BUILD)/formal/M06
+	python3 scripts/mutants.py apply M06 $(BUILD)/formal/M06
+	set -o pipefail; sby -f --prefix $(BUILD)/formal/esc_enter dv/mutants/esc_enter.sby \
 	  | grep -E 'summary|DONE'
 
 # Each task has a folder of its own, because tasks that share a prefix also share one status
