@@ -212,6 +212,23 @@ the power of each unit at load and idle. The target fails if a case or a section
 the units do not add up to the total within 1 %, and if idle power is above 10 % of the power
 at load.
 
+Below the totals the report gives the power of each unit by class (sequential, clock gate,
+combinational and macro) at load and idle, with the share of each unit's flops whose clock is
+gated at idle. Two lines follow the target line's inputs and stand beside it, never in its place:
+
+- the idle power of the standard cells alone, against the full power at load
+- the idle power without the leakage of the macros whose ``sleep`` input is high over the whole
+  idle window, and its ratio to load, labelled as outside OpenSTA's model, because the ASAP7
+  fakeram libraries give every macro a fixed 128.9 uW of leakage whatever its state
+
+Verilator's SAIF counts the time before the dump starts as time at zero, so
+``scripts/saif_activity.py`` takes the duty of each signal over the dump window alone. Figures
+taken before this was corrected scale every duty by 0.625 (10,000 dumped cycles of 16,000).
+
+The link's power state is kept in its binary code through synthesis (``fsm_encoding`` of
+``none``), because a re-encoded state has no simulated activity to annotate and its clock gate
+would be estimated from a default.
+
 We note that the fake SRAM libraries charge a fixed energy on every clock edge of a macro,
 whether it is enabled or not, so an idle macro draws power until its clock is gated.
 

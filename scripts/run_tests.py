@@ -180,13 +180,22 @@ def build(cores, root, bench, base=None, priority=0.0):
     log = os.path.join(obj, "build.log")
     busy = 0.0
     with open(log, "w") as handle:
-        # Verilator builds the blocks of a hierarchical verilation itself. Most of that time is
-        # spent verilating one block at a time, so the build holds two cores and runs more jobs.
+        # A hierarchical build verilates its blocks first, one at a time, and then compiles them
+        # in parallel. Verilator's own --build runs that makefile with -j, where the rule that
+        # verilates a block has two targets and can start twice at once, and the two runs then
+        # write the same headers while they are compiled.
         if "--hierarchical" in flags:
+            hier = ["make", "-C", obj, "-f", f"V{top}_hier.mk", *make]
             with cores.take(1, 2, priority):
                 begin = time.time()
-                result = subprocess.run(verilate + ["--build", "--build-jobs", str(jobs)],
-                                        cwd=root, stdout=handle, stderr=subprocess.STDOUT)
+                result = subprocess.run(verilate, cwd=root, stdout=handle,
+                                        stderr=subprocess.STDOUT)
+                for step in (["-j", "1", "hier_verilation"], ["-j", str(jobs), "hier_build"]):
+                    if result.returncode != 0:
+                        break
+                    handle.flush()
+                    result = subprocess.run(hier + step, cwd=root, stdout=handle,
+                                            stderr=subprocess.STDOUT)
                 busy += time.time() - begin
         else:
             with cores.take(1, 1, priority):

@@ -40,15 +40,21 @@ active-low reset.
   partner-reset recovery.
 - Low-power idle per link port: entry after the programmed idle count through LP_REQ, LP_ACK,
   LP_NAK and LP_CANCEL words and the PHY power sideband, withdrawal of a request when demand
-  arrives before entry, wake on demand or on the partner's wake, retraining
-  and replay after wake, wake errors as an interrupt source. The power manager `ck_pwr` gates the
-  clocks of each port's input and output unit and of the allocators, and idle SRAM banks and
-  replay buffers sleep. Every SRAM macro's clock is gated by its own access.
+  arrives before entry, wake on demand or on the partner's wake, retraining and replay after
+  wake, wake errors as an interrupt source. A link in low power stops its whole clock
+  (receiver, transmitter, replay buffer, bring-up and credit state), which opens in the cycle of
+  any wake cause. The power manager `ck_pwr` gates the clocks of each port's input and output
+  unit and of the allocators, idle SRAM banks and replay buffers sleep, and every SRAM macro's
+  clock is gated by its own access. The register block clocks its configuration, status and
+  event registers only on a write or an event.
 - Router core: two-bank input buffers with per-VC packet lists and second-packet bids,
   lookahead dimension-order and minimal-adaptive routing, dateline VC pairs, escape VCs under the
   bubble rule, separable VC and switch allocation with age priority, output holds against
   starvation and outputs reserved ahead of a packet's tail, 8 x 8 crossbar, output units with
-  per-VC packet credits, reservations and a shared pool.
+  per-VC packet credits, reservations and a shared pool. VC requests, including the adaptive
+  port choice and the credit check, are registered a cycle ahead of switch allocation, and a
+  grant reaches the input buffer's lists a cycle later, so switch allocation sees only
+  registered inputs.
 - Network interface: four command queues, send connections with windows, generations and 16-bit
   sequence numbers; eager messages on the ordered class; rendezvous above `EAGER_MAX` in adaptive
   mode (RTS on the ordered class, CTS on the adaptive response class, DATA on the adaptive VCs
@@ -62,20 +68,20 @@ active-low reset.
   power and performance counters and one interrupt, with the C header `sw/ck_icn_regs.h`.
 
 The interface units `ck_inject` and `ck_eject` each run on a clock gated by their own idle
-output and by every input that brings them work. Not yet built: the coverage target, formal proofs of
-the block's own properties (`make formal` holds only the equivalence proof of one planted fault)
-and `make pnr`. See Known issues.
+output and by every input that brings them work. `make formal` proves the properties listed under
+Formal proofs, `make coverage` measures line, branch and cover-point coverage, and `make pnr`
+lays out one unit at a time. What is missing or missed is under Known issues.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, `rtl/ck_icn.f` lists it in compile order; `rtl/lint_waivers.vlt` holds every lint waiver with its reason |
-| `dv/` | testbenches: `dv/router`, `dv/link`, `dv/top` (two nodes), `dv/torus` (any torus up to 4 x 4 x 2) and unit benches; bus-functional models and the reference model in `dv/common`; rumur models in `dv/model`; the planted-fault table in `dv/mutants` |
-| `doc/` | `interface.rst` (ports, formats, protocol, registers), `registers.rst`, `design_review.rst`, `flow.rst` (synthesis and power flow) |
+| `dv/` | testbenches: `dv/router`, `dv/link`, `dv/top` (two nodes), `dv/torus` (any torus up to 4 x 4 x 2) and unit benches; bus-functional models and the reference model in `dv/common`; cover points in `dv/cover`; proof harnesses in `dv/formal`; gate-level benches and SRAM models in `dv/gate`; rumur models in `dv/model`; the planted-fault table in `dv/mutants` |
+| `doc/` | `interface.rst` (ports, formats, protocol, registers), `registers.rst`, `design_review.rst`, `test_plan.rst` (cover points), `flow.rst` (synthesis, layout, gate-level and power flow) |
 | `sw/` | `ck_icn_regs.h`, the register header for software |
-| `syn/` | Yosys elaboration script, flow configuration, constraints, timing and power scripts, macro declarations |
-| `scripts/` | test runner, planted-fault script, SAIF activity reader |
+| `syn/` | Yosys elaboration script, flow configurations for synthesis and layout, constraints, timing, layout report and power scripts, macro declarations |
+| `scripts/` | test and coverage runner, planted-fault script, SAIF activity reader |
 
 ## Running
 
@@ -85,12 +91,12 @@ and `make pnr`. See Known issues.
 | `make elab` | Yosys (read_slang) elaboration, fails on any latch other than the clock gates', a combinational loop, or an undriven or multiply driven net |
 | `make test` | builds each testbench once and runs every test in `dv/*/tests.list` in parallel with Verilator, assertions on, random initial state, fixed seeds; `make test TESTS=regex` runs a subset |
 | `make coverage` | runs the suite on the coverage builds of `make test`, merges the data with `verilator_coverage` and fails below 90 % of the RTL's lines or branches or on a cover point of `doc/test_plan.rst` not hit; `MERGE_ONLY=1` checks the data of the last run |
-| `make formal` | SymbiYosys k-induction proof that planted fault M21 is equivalent, with a cover that shows the two copies differ |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (see Formal proofs) and the equivalence proofs of planted faults M06 and M21 |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test; `scripts/mutants.py locate` follows rows whose lines moved or whose files were split, `find` runs one row against several tests, and `apply` writes a copy with one row applied |
 | `make torus` | the 200,000-cycle 4 x 4 x 2 runs of `dv/torus/long.list` (outside CI) |
 | `make synth` | OpenROAD flow synthesis of the full-size design on ASAP7 with its SRAM macros, then OpenSTA at the slow corner (outside CI) |
 | `make pnr UNIT=name` | OpenROAD flow layout of one unit at full size on ASAP7 at both corners, then a check of its reports (outside CI, see `doc/flow.rst` for the units) |
-| `make gate` | gate-level checks: one top-level test with a unit's netlist, and the whole block's netlist leaving reset from unknown state in Icarus (outside CI) |
+| `make gate` | `gate-test` (one top-level test with a laid-out unit's netlist and the project's SRAM models) and `gate-reset` (the whole block's netlist leaving reset from unknown state in Icarus), outside CI |
 | `make power` | OpenSTA power of the synthesized netlist with simulated activity, loaded and idle (outside CI) |
 | `make model` | rumur models of the link retry, credit and low-power protocol (outside CI) |
 | `.ci/run` | lint, elab, test, coverage, formal and mutants on one pool of cores, ending with `N passed, N failed`; a missing target or summary is a failure |
@@ -114,45 +120,110 @@ timing processes take gcc too long to optimize.
 | command to first flit after every link and host port was in low power | none set | 73 cycles | `top_idle_resume` |
 | rumur models of link retry, credits and low power | no error | no error in six runs (0.96 M to 7.1 M states) | `make model` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
-| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.2 % over 190,000 cycles, no loss, duplication or deadlock (31.7 % ordered-only, 17,000 cycles) | `make torus` (`torus_432_load`), `torus_432_ordered_short` |
-| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed) | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -709 ps (722,901 cells, 153,185 um2) | `make synth` |
-| idle power over power under load | at most 10 % | 47.2 % (19.8 mW loaded, 9.4 mW idle) | `make power` |
-| RTL line and branch coverage, every bench but the torus | 90 % each | 97.6 % of lines, 97.2 % of branches (design of commit `19d5923`, 163 rows) | `make coverage` |
-| test plan cover points (`doc/test_plan.rst`) | every point hit | 79 of 81 on that run, write DECERR not hit | `make coverage` |
-| torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 800 and 82 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
+| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.2 % over 190,000 cycles before the allocation change, no loss, duplication or deadlock; 48.0 % over 17,000 cycles (31.4 % ordered-only) | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
+| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % before the allocation change (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed) | `make torus` (`torus_432_load_errors`) |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -709 ps on the design before the allocation change (722,901 cells, 153,185 um2); +108 ps for `ck_router` alone after it | `make synth`; the stock flow's synthesis of `ck_router` (not a make target) |
+| idle power over power under load | at most 10 % | 41.8 % (21.05 mW load, 8.81 mW idle), netlist of the design before the link clock change with activity of the design after it | `make power` |
+| idle power of the standard cells alone over power under load | none set | 26.5 % (5.59 mW), same run | `make power` |
+| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 27.2 % (5.71 mW), same run | `make power` |
+| RTL line and branch coverage, every bench but the torus | 90 % each | COVERAGE_FIGURES | `make coverage` |
+| test plan cover points (`doc/test_plan.rst`) | every point hit | COVERPOINT_FIGURES | `make coverage` |
+| torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 82 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
+
+Cells, area and worst setup slack per unit, from `make synth` of the design before the allocation
+change (the figures of the rerun match those of the last session's run):
+
+| unit | cells | area (um2) | worst slack (ps) | failing endpoints |
+|---|---|---|---|---|
+| `ck_inject` | 174,359 | 26,066 | +157 | 0 |
+| `ck_ibuf` (8) | 120,053 | 59,290 | -709 | 4,900 |
+| `ck_vcalloc` | 99,007 | 10,070 | -231 | 353 |
+| `ck_eject` | 96,756 | 15,904 | +643 | 0 |
+| `ck_link` (6) | 73,087 | 21,130 | +1,475 | 0 |
+| `ck_obuf` (8) | 63,197 | 8,913 | -214 | 136 |
+| `ck_csr` | 47,837 | 6,400 | +53 | 0 |
+| `ck_swalloc` | 26,881 | 2,833 | +139 | 0 |
+| `ck_xbar` | 18,087 | 2,164 | no endpoint | 0 |
+| `ck_pwr` | 1,409 | 193 | +1,818 | 0 |
+| `ck_icn` wiring, `ck_router` wiring, reset synchronizer | 2,228 | 222 | +438 | 0 |
+| total | 722,901 | 153,185 | -709 | |
+
+Units laid out by `make pnr UNIT=name` (full size, ASAP7, corners WC and BC, 2,777 ps, on the
+design before the allocation and link clock changes):
+
+| unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | result |
+|---|---|---|---|---|---|---|
+| `ck_pwr` | 1,871 | 225 | 48 % | +691 / +1,037 | +31 / +0.2 | routed, no DRC violation, report passes |
+| `ck_link` | 13,861 | 3,759 | 42 % | +636 / +1,180 | -546 / -304 | global route failed on congestion (531 overflows); slack after clock tree |
+| `ck_ibuf` | 16,657 | 7,713 | 41 % | +287 / +825 | -319 / -205 | stopped in global route; slack after clock tree |
+
+`make gate-reset` on the netlist of the whole block (722,901 cells, 25 macro models) in Icarus:
+every control output of `ck_icn` is known from the first cycle of reset through 64 cycles after
+it. Icarus took 13.5 minutes to compile and ran at about 0.4 cycles per second.
+
+## Formal proofs
+
+`make formal` runs the SymbiYosys proofs of `dv/formal`. Each harness drives one unit, or a pair
+of units, from free inputs under the specification's rules, and checks immediate assertions on
+shadow state. A bounded proof finds no violation up to its depth, and k-induction holds at every
+depth. Each proof has a cover task that shows the checked behaviour is reached. The concurrent
+forms of these properties (`dv/formal/*_sva.svh`) are bound into the link, router and eject unit
+testbenches and run there in Verilator.
+
+| proof | property | engine | depth | result |
+|---|---|---|---|---|
+| `ck_link.bmc` | transmitter and receiver over a channel that drops words and flips sideword bits, with lost ACKs and NAKs: every sequenced word delivered once and in order, credits never handed out twice or before they are freed, a NAK answered by an accepted replay within 7 cycles on a clean channel | smtbmc bitwuzla | bounded, 17 | pass |
+| `ck_eject.bmc` | at the ports of `ck_eject`: receive completions and ACKs leave in sequence per connection, a tracker entry is freed only while allocated and allocated only while free | smtbmc bitwuzla | bounded, 14 | pass |
+| `ck_ibuf.slots` | every slot in exactly one of the free map, the read stage or a VC list, credit count equal to occupancy plus packets in flight, reservations held, escape VC at most 2 | smtbmc yices | bounded, 8 | pass |
+| `ck_ibuf.flits` | each packet's flits leave together, in order and once | smtbmc yices | bounded, 9 | pass |
+| `ck_swalloc.prove` | at most one grant per output, grants only to a free or freeing input and output, every grant has taken its credit | smtbmc yices | k-induction, 4 | pass |
+| `ck_vcalloc.bmc` | escape entry only when the downstream escape VC is empty, continuing on escape needs a credit, class kept, escape packets stay on escape | smtbmc bitwuzla | bounded, 12 | pass |
+| `ck_escape_ring.prove` | two-node ring of two credit units: the ring never holds more than its capacity less one packet, and credit counts match the packets downstream | smtbmc bitwuzla | k-induction, 8 | pass |
+| `esc_enter` | planted fault M06 is equivalent (`ck_route` with `ck_vcalloc`, its only reader) | abc pdr | unbounded | pass |
+| `nak_reset` | planted fault M21 is equivalent (`ck_link_rx`) | smtbmc | k-induction | pass |
+
+The link proof holds the CRC data term at zero and leaves 64 data bits free, and keeps the link
+up (no training, low power or partner reset). The eject proof has 4 tracker entries, 2 receive
+connections and one-flit eager messages on H0. The input buffer proofs use 13 slots and check
+order on one symbolic VC. The switch allocator proof has four requesting inputs with two VCs each.
 
 ## Known issues
 
-- Timing is not met after three attempts. `make synth` gave -1,428 ps, then -725 ps, and on the
-  current design -709 ps (4,900 failing endpoints at the input buffers' bids, 353 at the VC
-  allocator's age counters and 136 at the output credit state, total negative slack -1.13 us). The
-  remaining path starts at an output unit's credit state, checks the registered VC choice against
-  the credits in `ck_vcalloc` (about 800 ps), runs through switch allocation (about 1,500 ps) and
-  ends in the grant's update of the input buffer's bids (about 1,000 ps). The earlier loop through
-  the power manager's clock enables is gone, and the counters of `ck_csr` now pass (+53 ps). A
-  synthesis of `ck_router` alone (not a make target) had given +615 ps, and the cause of the
-  difference from the block-level run is not known. The credit check has since moved into the
-  registered VC choice and the bid update now follows the grant by a cycle, which takes that path
-  apart. The figures above are from before that change, and no synthesis of it has finished yet.
-- Idle power is 47.2 % of loaded power against the 10 % target (`make power` on the netlist of the
-  -709 ps run, 2 x 2 x 2 torus activity, node 4, 40 % offered load 19.8 mW, idle with every port
-  in low power 9.4 mW). The previous netlist, without the interface clock gates, gave 65.4 %, and
-  the first figure from two-node activity 71.9 %. At idle, SRAM macro leakage is 3.2 mW (34.5 % of
-  idle power), the links draw 2.3 mW, the output units 1.2 mW and `ck_inject` 1.1 mW, and 3.8 mW
-  is sequential power of flops that stay on the free-running clock in the input and output units
-  and the links. Leakage is 4.8 mW, about half of the idle figure, so the target needs SRAM banks
-  powered down rather than asleep, and clock gates on the rest of each port, which the
-  specification's power section would have to provide. The activity comes from the design as of
-  the interface clock gates, one change older than the netlist.
+- Timing is not met on the last full synthesis. `make synth` gave -1,428 ps, -725 ps and -709 ps
+  in earlier runs, and -709 ps again on the design as it stood before the allocation change (path
+  from an output unit's credit state through the VC allocator's credit check, about 800 ps,
+  switch allocation, about 1,500 ps, and the input buffer's bid update, about 1,000 ps; 1,031 ps
+  of it is 21 buffers in fanout-10 chains). The VC requests are now registered with their credit
+  check and the grant reaches the input lists a cycle later. A synthesis of `ck_router` alone with
+  the stock flow gave +108 ps after that change, with the worst path from the VC allocator's
+  registered grant to the stall event output. No full `make synth` of the changed design has run,
+  because a run takes about 85 CPU minutes. `ck_swalloc` was not simplified and the high-fanout
+  selects are not yet driven from replicated registers. The earlier figure of +615 ps for
+  `ck_router` alone came from another netlist: the `ck_router` module cut from the block's own
+  netlist and timed with the same constraints gives -709 ps on the same path, so no constraint
+  was at fault.
+- Idle power is 41.8 % of loaded power against the 10 % target. The figure is `make power` on the
+  netlist of the design before the link clock change, with activity simulated on the design
+  after it, so it mixes two designs. In that netlist Yosys had re-encoded the link's power state,
+  so the simulated activity does not reach the link's clock gate and the link and output units
+  show no gated flops, which overstates idle power. 60.6 % of flops are gated at idle. The
+  earlier 47.2 % was taken with every duty scaled by 0.625 (see `doc/flow.rst`). One link
+  synthesized alone from the current RTL draws 0.17 mW idle (0.13 mW of it the replay SRAM's fixed
+  leakage) against 4.10 mW at load, with all 2,046 flops gated. The tables kept in flops in
+  `ck_inject` (transfer table, message table, command descriptors), `ck_eject` and `ck_csr` are
+  44 % of all cells and set much of the standing leakage. They were not moved into SRAM. About
+  22 % of registers in the netlist do not match a simulated signal, mostly re-encoded state
+  machines, and OpenSTA adds toggle rates through the CRC's XOR trees, which raises load power.
+  A disabled link keeps its clock running.
 - The 4 x 4 x 2 torus accepts 47.2 % of bisection capacity at full offered load against the target
-  of 55 % (`make torus`). One AXI read and one write beat per cycle per node cap this message mix at
-  58.9 %, and in the short run below the nodes read in only 81.6 % of cycles. The stall probes
-  (`+breakdown`, set in `torus_432_load_short` and `make torus`) split the cycles in which a head
-  packet waits at a router input as below, in % of cycles and as the mean over the 32 nodes of
-  `torus_432_load_short` (48.0 % accepted over 17,000 cycles). An input that is sending is joined to
-  an output and reads a flit, so those cycles cost nothing. They are about 30 points of the 62 to
-  69 % in which the router's stall counter sees a link input hold a packet without a grant.
+  of 55 % (`make torus`, before the allocation change). One AXI read and one write beat per cycle
+  per node cap this message mix at 58.9 %, and in the short run below the nodes read in only
+  81.6 % of cycles. The stall probes (`+breakdown`, set in `torus_432_load_short` and `make
+  torus`) split the cycles in which a head packet waits at a router input as below, in % of
+  cycles and as the mean over the 32 nodes of `torus_432_load_short` (48.0 % accepted over 17,000
+  cycles, before the allocation change). An input that is sending is joined to an output and
+  reads a flit, so those cycles cost nothing. They are about 30 points of the 62 to 69 % in which
+  the router's stall counter sees a link input hold a packet without a grant.
 
   | input | head waiting | granted | sending | joined, no read | no output VC | lost allocation | output joined elsewhere | output held elsewhere | hold rule | clock off | other |
   |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -193,7 +264,12 @@ timing processes take gcc too long to optimize.
   only after eight cycles of reset.
 - `router_second_bid` fails and is listed as a known failure. It expects the second packet of a VC
   to leave while its head waits on an output that its own input holds. The Router section says
-  that an input holding an output makes no other bid until the hold becomes a grant.
+  that an input holding an output makes no other bid until the hold becomes a grant. A rule that
+  lets the other VCs of such an input bid was tried on `ck_router` alone. It passed the router
+  tests, lowered the worst seed of `router_throughput` to 85.0 % and was not run at the top
+  level, so it is not in the design. The stall probes put the hold rule's cost under 1 % of cycles.
+- Because VC requests are formed from the previous cycle's credits, a bid for an output waits one
+  more cycle after a packet is taken there, and a returned credit can be used two cycles later.
 - Demand that arrives after a side has committed to low power still costs up to about 630 cycles,
   set by the PHY's 256-cycle entry limit.
 - `eject_unit_rdv_drop` fails in a build with Verilator line coverage and passes without it, so
@@ -210,7 +286,31 @@ timing processes take gcc too long to optimize.
   the same cycle.
 - Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker entry
   is not detected.
-- `.ci/run` took 12.7 minutes on a clean clone with an empty HOME on 8 cores (224 passed, 0
-  failed, with the known failure `router_second_bid` and the two waived planted faults reported)
-  before coverage and the block's proofs joined it. The run with them has not been timed against
+- Formal gaps. The starvation bound of the allocators (2,221 cycles) is far beyond a bounded
+  depth and no inductive argument was found, so only grant exclusivity and credit accounting are
+  proved for them. The input buffer proofs are bounded at 8 and 9 steps, because the ninth step
+  of the slot proof did not finish in several minutes. Link recovery after an ACK timeout, a
+  repeated NAK or a keepalive is not covered, because those timers run 128 to 256 cycles.
+- Connection reset in `ck_eject`, found by reading the RTL and not tested: the specification frees
+  entries still incomplete at the reset without a completion or ACK, but an entry whose write
+  responses return after the reset is released with its completion and ACK.
+- `make pnr` passes for `ck_pwr` only. `ck_link` and `ck_ibuf` fail hold at both corners, because
+  the clock of their SRAM passes two clock gates in series (the unit's gate and the macro's own)
+  and arrives 565 ps (WC) after the edge that the 50 ps minimum input delay refers to. Hold repair
+  ran out of buffers with -478 ps left. `ck_link` also fails global route on local congestion at
+  19 % average use. `ck_obuf`, `ck_xbar` and `ck_swalloc` were not run, and `ck_csr`, `ck_eject`,
+  `ck_vcalloc` and `ck_inject` are above 40,000 cells and need reduced sizes. The runs are on the
+  design before the allocation and link clock changes.
+- `make gate-test` (the two-node top-level test with the `ck_link` netlist) did not finish its
+  Verilator build in 75 minutes on a loaded machine, so the netlist has not passed a top-level test.
+  The whole block's netlist is too slow in Icarus (0.4 cycles per second) for a traffic test.
+- The cover points, the torus stall probes and `top_power_gates` read internal signal and instance
+  names, so a renamed signal breaks those testbench builds. The torus benches are not built with
+  coverage.
+- The gated counter and connection-table registers of `ck_csr` get no clock edge during reset
+  unless a write or an event opens their gate. Their reset is asynchronous, but in simulation a
+  reset that is low from time zero has no edge, so those flops start from random values until
+  first written. The configuration and event registers open their gates during reset for this
+  reason.
+- `.ci/run` took CI_TIME on a clean clone with an empty HOME on 8 cores (CI_SUMMARY), against
   the aim of thirty minutes.
