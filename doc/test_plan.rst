@@ -158,10 +158,8 @@ picks one entry of it.
 Results
 -------
 
-We measured with ``python3 scripts/run_tests.py --coverage --jobs 2``, the command behind
-``make coverage``, on the design as of commit ``19d5923`` with the cover points added, then
-checked the merged data of every row that ran. Later changes (the split of ``ck_csr`` and
-``ck_eject_msg``, the link and power changes) have not been measured.
+We measured with ``.ci/run``, whose ``make coverage MERGE_ONLY=1`` merges the data of the test
+run of every row of ``dv/*/tests.list`` except the torus rows (183 runs).
 
 .. list-table::
    :header-rows: 1
@@ -171,24 +169,18 @@ checked the merged data of every row that ran. Later changes (the split of ``ck_
      - measured
    * - RTL lines
      - 90 %
-     - 97.6 % (2,604 of 2,669)
+     - 97.6 % (2,646 of 2,710)
    * - RTL branches
      - 90 %
-     - 97.2 % (956 of 984)
+     - 97.4 % (970 of 996)
    * - cover points hit
      - all
-     - 79 of 81
+     - 81 of 81
 
-- 163 rows ran and passed. Left out were the torus rows, which have no coverage build, the
-  repeats with other seeds ``router_throughput_2`` to ``_8``, ``ibuf_unit_seed2``, ``_3``,
-  ``alloc_random_seed2`` and ``_3`` (for time on two cores), and the known failure
-  ``router_second_bid``.
-- ``c_write_decerr`` is not hit, because no test returns DECERR on a write. The eject unit bench
-  needs a DECERR rule beside the SLVERR of ``eject_unit_errors``, or the reference model of the
-  top bench a write-error rule.
-- The second miss was an earlier form of the low-power point, LP_REQ sent with a region due,
-  which the link never does because a due region withdraws the request. It was replaced by
-  ``c_request_with_region_due``, hit by ``link_lp_entry_credit`` in a later run of the link tests.
+- ``c_write_decerr`` is hit by ``eject_unit_errors``, which answers one burst with DECERR.
+- An earlier form of one low-power point, LP_REQ sent with a region due, can never be hit,
+  because a due region withdraws the request. It was replaced by ``c_request_with_region_due``,
+  which ``link_lp_entry_credit`` hits.
 
 The torus benches are built hierarchically and without coverage, because one such build with
 coverage ran for over 16 minutes on two cores without finishing. The eject unit bench keeps the
@@ -202,6 +194,5 @@ CI time
 On this shared machine, rows built with line coverage took 1.5 times as long as the same rows in
 builds without it (1,945 s against 1,314 s over 84 rows, from 1.7 to 1.85 times for the top,
 router, link and interface benches). Build times were within the spread of the machine's load.
-Merging and checking 163 data files takes 6 s. Scaled from the 12.7 minutes of the last CI run on
-8 cores, test and planted-fault runs on coverage builds should take about 19 minutes. A CI run
-with coverage has not been timed.
+Merging and checking 183 data files takes 7 s. A full ``.ci/run`` with coverage, formal and
+planted faults took 37 minutes on 8 cores that other builds shared for its first half.

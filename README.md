@@ -126,8 +126,8 @@ timing processes take gcc too long to optimize.
 | idle power over power under load | at most 10 % | 41.8 % (21.05 mW load, 8.81 mW idle), netlist of the design before the link clock change with activity of the design after it | `make power` |
 | idle power of the standard cells alone over power under load | none set | 26.5 % (5.59 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 27.2 % (5.71 mW), same run | `make power` |
-| RTL line and branch coverage, every bench but the torus | 90 % each | COVERAGE_FIGURES | `make coverage` |
-| test plan cover points (`doc/test_plan.rst`) | every point hit | COVERPOINT_FIGURES | `make coverage` |
+| RTL line and branch coverage, every bench but the torus | 90 % each | 97.6 % of lines (2,646 of 2,710), 97.4 % of branches (970 of 996), 183 runs | `make coverage` |
+| test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 82 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
 Cells, area and worst setup slack per unit, from `make synth` of the design before the allocation
