@@ -312,5 +312,9 @@ order on one symbolic VC. The switch allocator proof has four requesting inputs 
   reset that is low from time zero has no edge, so those flops start from random values until
   first written. The configuration and event registers open their gates during reset for this
   reason.
-- `.ci/run` took CI_TIME on a clean clone with an empty HOME on 8 cores (CI_SUMMARY), against
-  the aim of thirty minutes.
+- `.ci/run` on a clean clone with an empty HOME on 8 cores, which other builds shared for its
+  first half, took 37 minutes against the aim of thirty (254 passed, 10 failed, every planted
+  fault killed or proved). Every failure came from two faults: the three 4 x 4 x 2 torus rows,
+  whose build hit a race in Verilator's parallel hierarchical build, with the coverage checks that
+  need them, and the ejection proof, whose file list lacked the split units. Both are fixed. A second run on the fixed design had built the 4 x 4 x 2 bench and passed every
+  formal task and its first 82 tests when this was written; it had not finished.
