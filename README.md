@@ -131,7 +131,7 @@ timing processes take gcc too long to optimize.
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 82 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
 Cells, area and worst setup slack per unit, from `make synth` of the design before the allocation
-change (the figures of the rerun match those of the last session's run):
+change (a rerun of that design gave the same figures as its first run):
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
