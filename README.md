@@ -120,7 +120,7 @@ timing processes take gcc too long to optimize.
 | command to first flit after every link and host port was in low power | none set | 73 cycles | `top_idle_resume` |
 | rumur models of link retry, credits and low power | no error | no error in six runs (0.96 M to 7.1 M states) | `make model` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
-| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.2 % over 190,000 cycles before the allocation change, no loss, duplication or deadlock; 48.0 % over 17,000 cycles (31.4 % ordered-only) | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
+| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.2 % over 190,000 cycles before the allocation change, no loss, duplication or deadlock; over 17,000 cycles 48.0 % before it and 47.7 % after it (ordered-only 31.4 % and 32.9 %) | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % before the allocation change (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed) | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -709 ps on the design before the allocation change (722,901 cells, 153,185 um2); +108 ps for `ck_router` alone after it | `make synth`; the stock flow's synthesis of `ck_router` (not a make target) |
 | idle power over power under load | at most 10 % | 41.8 % (21.05 mW load, 8.81 mW idle), netlist of the design before the link clock change with activity of the design after it | `make power` |
