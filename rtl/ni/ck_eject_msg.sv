@@ -97,8 +97,6 @@ module ck_eject_msg
   logic       [    NCONN-1:0]                check_q;  // head may be ready for release
   logic       [    NCONN-1:0][   TIME_W-1:0] since_q;  // head start time
   logic       [    NCONN-1:0]                timeout_q;  // head timed out
-  logic       [    NCONN-1:0]                flush_q;  // entries from before a reset remain
-  idx_t       [    NCONN-1:0]                flush_tail_q;  // last of them
 
   logic       [   TIME_W-1:0]                now_q;
 
@@ -123,6 +121,7 @@ module ck_eject_msg
   logic                                      look_idle;
   logic                                      look_read_err;
   logic                                      look_write_err;
+  logic                                      look_closed;
   idx_t                                      look_next;
   idx_t                                      scan_entry;
   logic                                      scan_done;
@@ -341,7 +340,6 @@ module ck_eject_msg
       .rconn         (rconn),
       .check         (check_q),
       .nonempty      (nonempty_q),
-      .flush         (flush_q),
       .timeout       (timeout_q),
       .head          (head_q),
       .hold_off      (reset_pending_q),
@@ -356,6 +354,7 @@ module ck_eject_msg
       .look_idle     (look_idle),
       .look_read_err (look_read_err),
       .look_write_err(look_write_err),
+      .look_closed   (look_closed),
       .read_valid    (rel_read),
       .read_entry    (rel_entry),
       .ram_seq       (ram_rdata.seq),
@@ -425,7 +424,7 @@ module ck_eject_msg
   assign scan_entry = head_q[scan_q];
   assign scan_age = now_q - since_q[scan_q];
   assign scan_hit   = ni_cfg.msg_timeout != '0 && nonempty_q[scan_q] && !timeout_q[scan_q]
-      && !flush_q[scan_q] && !scan_done && scan_age >= TIME_W'(ni_cfg.msg_timeout)
+      && !scan_done && scan_age >= TIME_W'(ni_cfg.msg_timeout)
       && !(h1_restart && h1_conn_q == scan_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -459,18 +458,16 @@ module ck_eject_msg
   // CONNECTION STATE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expected_q   <= '0;
-      open_q       <= '0;
-      refused_q    <= '0;
-      accounted_q  <= '0;
-      head_q       <= '0;
-      tail_q       <= '0;
-      nonempty_q   <= '0;
-      check_q      <= '0;
-      since_q      <= '0;
-      timeout_q    <= '0;
-      flush_q      <= '0;
-      flush_tail_q <= '0;
+      expected_q  <= '0;
+      open_q      <= '0;
+      refused_q   <= '0;
+      accounted_q <= '0;
+      head_q      <= '0;
+      tail_q      <= '0;
+      nonempty_q  <= '0;
+      check_q     <= '0;
+      since_q     <= '0;
+      timeout_q   <= '0;
     end else begin
       // release picks that found nothing
       if (pick_none) check_q[pick_conn] <= 1'b0;
@@ -527,7 +524,6 @@ module ck_eject_msg
         end else begin
           head_q[commit_conn] <= look_next;
         end
-        if (flush_tail_q[commit_conn] == commit_entry) flush_q[commit_conn] <= 1'b0;
       end
 
       // software reset of a receive connection
@@ -536,10 +532,6 @@ module ck_eject_msg
         open_q[reset_idx_q]     <= 1'b0;
         refused_q[reset_idx_q]  <= 1'b0;
         check_q[reset_idx_q]    <= 1'b1;
-        if (nonempty_q[reset_idx_q]) begin
-          flush_q[reset_idx_q]      <= 1'b1;
-          flush_tail_q[reset_idx_q] <= tail_q[reset_idx_q];
-        end
       end
     end
   end
@@ -555,6 +547,7 @@ module ck_eject_msg
       .alloc_valid    (alloc_valid),
       .alloc_gap      (alloc_gap),
       .alloc_rdv      (h0_rts),
+      .alloc_conn     (h0_conn),
       .free_count     (free_count),
       .link_valid     (link_valid),
       .link_from      (link_from),
@@ -572,12 +565,15 @@ module ck_eject_msg
       .gap_clear_entry(commit_entry),
       .free_valid     (free_valid),
       .free_entry     (free_entry),
+      .close_valid    (reset_apply),
+      .close_conn     (reset_idx_q),
       .look_entry     (look_entry),
       .look_done      (look_done),
       .look_gap       (look_gap),
       .look_idle      (look_idle),
       .look_read_err  (look_read_err),
       .look_write_err (look_write_err),
+      .look_closed    (look_closed),
       .look_next      (look_next),
       .scan_entry     (scan_entry),
       .scan_done      (scan_done),

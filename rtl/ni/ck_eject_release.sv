@@ -10,7 +10,6 @@ module ck_eject_release
     // CONNECTION STATE
     input logic [CFG.recv_conns-1:0] check,
     input logic [CFG.recv_conns-1:0] nonempty,
-    input logic [CFG.recv_conns-1:0] flush,
     input logic [CFG.recv_conns-1:0] timeout,
     input logic [CFG.recv_conns-1:0][TRACKER_W-1:0] head,
     input logic hold_off,  // a connection reset waits
@@ -27,6 +26,7 @@ module ck_eject_release
     input logic look_idle,
     input logic look_read_err,
     input logic look_write_err,
+    input logic look_closed,  // incomplete at a reset of its connection
     // TRACKER RAM
     output logic read_valid,
     output logic [TRACKER_W-1:0] read_entry,
@@ -139,7 +139,7 @@ module ck_eject_release
       r0_kind = r0_cpl_space && r0_ram_free ? REL_GAP : REL_WAIT;
     end else if (look_done) begin
       r0_kind = r0_cpl_space && r0_resp_space && r0_ram_free ? REL_DONE : REL_WAIT;
-    end else if (flush[pick_conn]) begin
+    end else if (look_closed) begin
       if (!look_idle) r0_kind = REL_NONE;
       else r0_kind = r0_busy ? REL_WAIT : REL_FLUSH;
     end else if (timeout[pick_conn]) begin
@@ -246,6 +246,11 @@ module ck_eject_release
 `ifndef SYNTHESIS
   a_rcpl_push :
   assert property (@(posedge clk) disable iff (!rst_n) rcpl_push |-> rcpl_in_ready);
+  a_closed_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r1_valid_q && r1_kind_q inside {REL_DONE, REL_TIMEOUT} |-> !look_closed);
+  a_closed_no_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> !look_closed);
   a_release_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) r1_valid_q |-> nonempty[r1_conn_q]);
 `endif

@@ -7,59 +7,66 @@ module ck_eject_trk
     localparam int unsigned IDX_W   = TRACKER_W,
     localparam int unsigned CNT_W   = IDX_W + 1
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
+    input  logic              clk,
+    input  logic              rst_n,
     // ALLOCATION
-    output logic             free_avail,
-    output logic [IDX_W-1:0] free_idx,
-    input  logic             alloc_valid,
-    input  logic             alloc_gap,
-    input  logic             alloc_rdv,        // entry waits for DATA packets
-    output logic [CNT_W-1:0] free_count,
+    output logic              free_avail,
+    output logic [ IDX_W-1:0] free_idx,
+    input  logic              alloc_valid,
+    input  logic              alloc_gap,
+    input  logic              alloc_rdv,        // entry waits for DATA packets
+    input  logic [CONN_W-1:0] alloc_conn,
+    output logic [ CNT_W-1:0] free_count,
     // LIST LINKS
-    input  logic             link_valid,
-    input  logic [IDX_W-1:0] link_from,
-    input  logic [IDX_W-1:0] link_to,
+    input  logic              link_valid,
+    input  logic [ IDX_W-1:0] link_from,
+    input  logic [ IDX_W-1:0] link_to,
     // PACKET ACCOUNTING
-    input  logic             acc_valid,
-    input  logic [IDX_W-1:0] acc_entry,
-    input  logic             acc_last,
-    input  logic [      1:0] acc_bursts,
-    input  logic             poison_valid,
-    input  logic [IDX_W-1:0] poison_entry,
-    input  logic             b_valid,
-    input  logic [IDX_W-1:0] b_entry,
-    input  logic             b_error,
+    input  logic              acc_valid,
+    input  logic [ IDX_W-1:0] acc_entry,
+    input  logic              acc_last,
+    input  logic [       1:0] acc_bursts,
+    input  logic              poison_valid,
+    input  logic [ IDX_W-1:0] poison_entry,
+    input  logic              b_valid,
+    input  logic [ IDX_W-1:0] b_entry,
+    input  logic              b_error,
     // RELEASE
-    input  logic             gap_clear,
-    input  logic [IDX_W-1:0] gap_clear_entry,
-    input  logic             free_valid,
-    input  logic [IDX_W-1:0] free_entry,
+    input  logic              gap_clear,
+    input  logic [ IDX_W-1:0] gap_clear_entry,
+    input  logic              free_valid,
+    input  logic [ IDX_W-1:0] free_entry,
+    // CONNECTION RESET
+    input  logic              close_valid,
+    input  logic [CONN_W-1:0] close_conn,
     // LOOKUP
-    input  logic [IDX_W-1:0] look_entry,
-    output logic             look_done,
-    output logic             look_gap,
-    output logic             look_idle,
-    output logic             look_read_err,
-    output logic             look_write_err,
-    output logic [IDX_W-1:0] look_next,
-    input  logic [IDX_W-1:0] scan_entry,
-    output logic             scan_done,
-    input  logic [IDX_W-1:0] data_entry,
-    output logic             data_open
+    input  logic [ IDX_W-1:0] look_entry,
+    output logic              look_done,
+    output logic              look_gap,
+    output logic              look_idle,
+    output logic              look_read_err,
+    output logic              look_write_err,
+    output logic              look_closed,
+    output logic [ IDX_W-1:0] look_next,
+    input  logic [ IDX_W-1:0] scan_entry,
+    output logic              scan_done,
+    input  logic [ IDX_W-1:0] data_entry,
+    output logic              data_open
 );
 
   localparam int unsigned OUT_W = 5;  // write bursts not yet answered
 
-  logic [ENTRIES-1:0]            free_q;
-  logic [ENTRIES-1:0][IDX_W-1:0] next_q;
-  logic [ENTRIES-1:0][OUT_W-1:0] outstanding_q;
-  logic [ENTRIES-1:0]            all_acc_q;
-  logic [ENTRIES-1:0]            gap_q;
-  logic [ENTRIES-1:0]            read_err_q;
-  logic [ENTRIES-1:0]            write_err_q;
-  logic [ENTRIES-1:0]            rdv_open_q;
-  logic [ENTRIES-1:0]            done;
+  logic [ENTRIES-1:0]             free_q;
+  logic [ENTRIES-1:0][ IDX_W-1:0] next_q;
+  logic [ENTRIES-1:0][ OUT_W-1:0] outstanding_q;
+  logic [ENTRIES-1:0]             all_acc_q;
+  logic [ENTRIES-1:0]             gap_q;
+  logic [ENTRIES-1:0]             read_err_q;
+  logic [ENTRIES-1:0]             write_err_q;
+  logic [ENTRIES-1:0]             rdv_open_q;
+  logic [ENTRIES-1:0][CONN_W-1:0] conn_q;
+  logic [ENTRIES-1:0]             closed_q;  // incomplete at a reset of its connection
+  logic [ENTRIES-1:0]             done;
 
   // FREE MAP
   // The lowest free entry is found in groups of 16 and registered, so an allocation starts from
@@ -117,6 +124,8 @@ module ck_eject_trk
       read_err_q    <= '0;
       write_err_q   <= '0;
       rdv_open_q    <= '0;
+      conn_q        <= '0;
+      closed_q      <= '0;
     end else begin
       if (link_valid) next_q[link_from] <= link_to;
 
@@ -126,6 +135,19 @@ module ck_eject_trk
         read_err_q[free_idx]  <= 1'b0;
         write_err_q[free_idx] <= 1'b0;
         rdv_open_q[free_idx]  <= alloc_rdv;
+        conn_q[free_idx]      <= alloc_conn;
+        closed_q[free_idx]    <= 1'b0;
+      end
+
+      // An entry that has not taken all its blocks when its connection is reset is closed
+      // and takes no more DATA, so it can never complete.
+      if (close_valid) begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (!free_q[entry] && !all_acc_q[entry] && conn_q[entry] == close_conn) begin
+            closed_q[entry]   <= 1'b1;
+            rdv_open_q[entry] <= 1'b0;
+          end
+        end
       end
 
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -157,6 +179,7 @@ module ck_eject_trk
   assign look_idle      = outstanding_q[look_entry] == '0;
   assign look_read_err  = read_err_q[look_entry];
   assign look_write_err = write_err_q[look_entry];
+  assign look_closed    = closed_q[look_entry];
   assign look_next      = next_q[look_entry];
   assign scan_done      = done[scan_entry];
   assign data_open      = 32'(data_entry) < ENTRIES && rdv_open_q[data_entry];
@@ -192,6 +215,12 @@ module ck_eject_trk
   assert property (@(posedge clk) disable iff (!rst_n) (rdv_open_q & free_q) == '0);
   a_open_not_done :
   assert property (@(posedge clk) disable iff (!rst_n) (rdv_open_q & all_acc_q) == '0);
+  a_close_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) close_valid |-> !alloc_valid && !acc_valid);
+  a_closed_no_block :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !closed_q[acc_entry]);
+  a_closed_never_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (closed_q & all_acc_q) == '0);
   a_outstanding_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     acc_valid |-> outstanding_q[acc_entry] < OUT_W'(2 ** OUT_W - 3));
