@@ -306,6 +306,7 @@ module ck_eject_tb;
   int seen_rts = 0;
   int seen_data_drop = 0;
   int last_ack[int];  // newest ACK sequence number per connection
+  bit ack_restart[int];  // a connection reset lets the ACK stream step back once
   int sent_packets = 0;
   int nack_seen_seq[int];  // conn * 65536 + seq
   logic [1:0] error_bursts[longint unsigned];  // burst address to its error response
@@ -492,8 +493,11 @@ module ck_eject_tb;
         found = -1;
         conn  = int'(resp.conn) ^ 21;
         if (resp.ptype == PT_ACK) begin
-          if (last_ack.exists(conn) && int'(resp.seq) <= last_ack[conn])
-            fail($sformatf("ACK conn %0d seq %0d after seq %0d", conn, resp.seq, last_ack[conn]));
+          if (last_ack.exists(conn) && int'(resp.seq) <= last_ack[conn]) begin
+            if (ack_restart.exists(conn)) ack_restart.delete(conn);
+            else
+              fail($sformatf("ACK conn %0d seq %0d after seq %0d", conn, resp.seq, last_ack[conn]));
+          end
           last_ack[conn] = int'(resp.seq);
         end
         for (int index = 0; index < exp_resp.size(); index++) begin
@@ -1040,6 +1044,117 @@ module ck_eject_tb;
     base = random_base(200);
     expect_message(11, 0, base, 200, 32'h2, ST_OK);
     send_message(1, 11, 0, base, 200, 32'h2);
+    wait_done();
+  endtask
+
+  // RCONN_RESET with writes outstanding. An entry that has taken all its blocks at the reset is
+  // complete and released with its completion and ACK once its writes are back. Any other entry
+  // is closed: DATA after the reset is dropped and counted, and the entry is freed with neither.
+  task automatic pulse_rconn_reset(int conn);
+    rconn_reset     <= 1'b1;
+    rconn_reset_idx <= CONN_W'(conn);
+    ack_restart[conn] = 1'b1;
+    @(posedge clk);
+    rconn_reset <= 1'b0;
+  endtask
+
+  // The numbering restarts at zero, so the sender model drops the old messages' keys.
+  function automatic void forget_rdv(int conn, int seq);
+    int key;
+    key = msg_key(conn, seq);
+    if (cts_tracker.exists(key)) cts_open.delete(cts_tracker[key]);
+    cts_tracker.delete(key);
+    rdv_pending.delete(key);
+    data_sent.delete(key);
+  endfunction
+
+  task automatic wait_bytes(int count, int limit = 20_000);
+    int waited;
+    waited = 0;
+    while ((memory.size() < count || aw_queue.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (memory.size() < count)
+      fail($sformatf("%0d bytes written, %0d expected", memory.size(), count));
+  endtask
+
+  task automatic test_rcv_reset();
+    longint unsigned base[3];
+    int tracker;
+    int written;
+
+    // Write responses held 200 cycles: seq 0 and 2 are complete at the reset, seq 1 is not.
+    b_latency = 200;
+    base[0]   = random_base(600);
+    expect_rdv(0, 40, 0, base[0], 600, 32'h400);
+    base[1] = random_base(1000);
+    send_rts(0, 40, 1, base[1], 1000, 32'h401, 1'b0);
+    exp_rts++;
+    base[2] = random_base(300);
+    expect_message(40, 2, base[2], 300, 32'h402, ST_OK);
+    send_message(0, 40, 2, base[2], 300, 32'h402);
+    wait_cts(40, 0);
+    wait_cts(40, 1);
+    tracker = cts_tracker[msg_key(40, 1)];
+    send_data_packet(1, 40, 1, tracker, 0, 1000);
+    send_data_packet(0, 40, 1, tracker, 256, 1000);
+    placed.push_back('{40, 1, base[1], 512, -1});
+    wait_bytes(600 + 512 + 300);
+    repeat (20) @(posedge clk);
+    if (b_due.size() == 0) fail("write responses back before the reset");
+    pulse_rconn_reset(40);
+    send_data_packet(1, 40, 1, tracker, 512, 1000);
+    send_data_packet(0, 40, 1, tracker, 768, 1000);
+    exp_drop += 2;
+    exp_data_drop += 2;
+    // the new numbering waits behind the messages from before the reset
+    base[0] = random_base(100);
+    expect_message(40, 0, base[0], 100, 32'h410, ST_OK);
+    send_message(0, 40, 0, base[0], 100, 32'h410);
+    repeat (50) @(posedge clk);
+    if (exp_cpl[40].size() != 3) fail("conn 40 released before its writes were back");
+    forget_rdv(40, 1);
+    wait_done();
+    forget_rdv(40, 0);
+    b_latency = 6;
+
+    // Reset between the DATA packets of a message: the rest arrives after it and is dropped.
+    base[0]   = random_base(2048);
+    send_rts(1, 41, 0, base[0], 2048, 32'h411, 1'b0);
+    exp_rts++;
+    wait_cts(41, 0);
+    tracker = cts_tracker[msg_key(41, 0)];
+    for (int packet = 0; packet < 4; packet++)
+      send_data_packet(packet % 2, 41, 0, tracker, 256 * packet, 2048);
+    placed.push_back('{41, 0, base[0], 1024, -1});
+    wait_quiet();
+    rconn_reset     <= 1'b1;
+    rconn_reset_idx <= CONN_W'(41);
+    for (int packet = 4; packet < 8; packet++)
+      send_data_packet(packet % 2, 41, 0, tracker, 256 * packet, 2048);
+    exp_drop += 4;
+    exp_data_drop += 4;
+    @(posedge clk);
+    rconn_reset <= 1'b0;
+    forget_rdv(41, 0);
+    wait_quiet();
+    if (exp_cpl[41].size() != 0) fail("conn 41 expects nothing");
+    base[0] = random_base(300);
+    expect_rdv(1, 41, 0, base[0], 300, 32'h412);
+    wait_done();
+
+    // Reset in the cycle after the last write response: the message is complete.
+    written = memory.size() + 512;
+    base[0] = random_base(512);
+    expect_rdv(0, 42, 0, base[0], 512, 32'h420);
+    wait_cts(42, 0);
+    do
+      @(negedge clk);
+    while (!(axi_rsp.b_valid && axi_req.b_ready && b_due.size() == 1 && memory.size() == written &&
+             aw_queue.size() == 0 && queued_flits() == 0));
+    @(posedge clk);
+    pulse_rconn_reset(42);
     wait_done();
   endtask
 
@@ -1792,6 +1907,7 @@ module ck_eject_tb;
       "timeout_progress": test_timeout_progress();
       "idle": test_idle();
       "reset_first": test_reset_first();
+      "rcv_reset": test_rcv_reset();
       default: fail({"unknown test ", test_name});
     endcase
     // received responses on output 1 are not queued, so only output 0 is checked in order
