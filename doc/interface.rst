@@ -962,7 +962,7 @@ is accepted, and its payload written at the entry's ``addr + offset``, only if a
 
 - its connection passes the checks above, with the connection's current generation;
 - ``tracker`` is below the number of tracker entries (256) and names an entry that was allocated
-  by an RTS and has not yet received all its blocks;
+  by an RTS, has not yet received all its blocks and has not been closed by a connection reset;
 - the entry was allocated for the packet's connection, generation and sequence number;
 - ``offset`` is a multiple of 256 and below the message's total;
 - ``len`` is 8, or for the message's last block, the number of 32-byte flits holding its
@@ -970,7 +970,7 @@ is accepted, and its payload written at the entry's ``addr + offset``, only if a
 
 A DATA packet that fails any of them is dropped with its payload, nothing is written, and both
 ``drop_pkt`` and ``data_drop`` are counted. That includes a DATA packet for an entry that has
-received all its blocks, been released or been reused. Each accepted packet counts its 256-byte
+received all its blocks, been closed, released or reused. Each accepted packet counts its 256-byte
 block, and the entry has all its bytes when as many packets have been accepted as the message has
 blocks. A block delivered twice is not detected, because the network delivers every packet once.
 Every RTS that passes the header checks is counted as ``rts_received``, whether it is given an
@@ -1036,11 +1036,34 @@ starts when it becomes the head. Either timeout may be detected up to 66 cycles 
 packets or responses of such a message are dropped.
 
 Connection reset. SCONN_RESET completes every unanswered message of the connection with TIMEOUT,
-without counting it, and later responses to them are dropped. RCONN_RESET sets the expected
-sequence number to zero and closes the newest message. Entries that are already complete are still
-released with their completion and ACK, and incomplete ones are freed without either once their
-writes are back. Until it is freed, an open rendezvous entry still takes DATA of its own
-generation, so software changes the generation with the reset.
+without counting it, and later responses to them are dropped.
+
+RCONN_RESET sets the expected sequence number to zero and closes the newest message, so its later
+EAGER_NEXT packets are dropped. Each entry of the connection is found complete or closed at the
+moment the reset is applied, and that never changes afterwards:
+
+- An entry is complete when all its blocks have been accepted, that is, every EAGER_FIRST,
+  EAGER_NEXT or DATA packet of the message has passed the checks and has been handed to the write
+  path (see Message timeout for when a packet is accepted). Its payload writes and their responses
+  need not be done. It is released in its turn with its receive completion and ACK once its write
+  responses are back, as without the reset, and SLVERR or DECERR gives WRITE_ERR as usual.
+- Every other entry is closed and never becomes complete. A DATA packet for it is dropped and
+  counted as ``drop_pkt`` and ``data_drop``, whatever its generation, and nothing is written. The
+  entry is freed in its turn once the writes it issued before the reset are back, with no receive
+  completion and no ACK. A SEQ_GAP record that it carries is still released first, because the
+  gap was found before the reset.
+
+An entry whose last write response came back before the reset is therefore complete. A packet
+taken from a host output after the APB write to RCONN_RESET has completed is checked after the
+reset, and one taken earlier may be checked on either side of it.
+
+The entries from before the reset keep their places at the head of the connection's list, ahead
+of the messages numbered from zero after it, so the order of release does not change. A closed
+entry holds the entries behind it only until its own writes are back, which no later packet can
+delay. The receive completions and ACKs of the connection leave in sequence order among the
+entries that are released, those of the old numbering first. A closed entry keeps its tracker
+entry until it is freed, so it counts toward Tracker full, and it is never timed out. Software
+still changes the generation with the reset, so old packets also fail the connection check.
 
 Completions
 ~~~~~~~~~~~
@@ -1050,8 +1073,9 @@ connection leave in sequence order, so an early NACK of a later message waits fo
 messages before it, and a send completion never leaves before the message's last packet has been
 injected (its RTS for a rendezvous that ends without a CTS, its last queued DATA packet for a
 transfer cut by a reset). The status of a rendezvous follows the same rules as that of an eager
-message. Receive completions of one connection leave in sequence order. Send and receive
-completions alternate when both wait, and the order between connections is free.
+message. Receive completions of one connection leave in sequence order, and after RCONN_RESET
+those of the messages before it leave first (see Connection reset). Send and receive completions
+alternate when both wait, and the order between connections is free.
 
 A connection reset does not reorder send completions, although the new messages are numbered from
 zero again. The messages issued before SCONN_RESET complete, in sequence order among themselves,
