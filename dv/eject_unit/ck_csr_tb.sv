@@ -141,6 +141,10 @@ module ck_csr_tb;
     eject_evt = '0;
     pwr_state = '{default: PWR_ON};
     pwr_evt = '0;
+    // Reset falls after time zero, so every flop sees the edge whatever its initial value.
+    rst_n = 1'b1;
+    #0;
+    rst_n = 1'b0;
 
     // no ready in reset, even with an access waiting
     apb_req.psel  <= 1'b1;

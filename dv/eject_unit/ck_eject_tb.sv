@@ -1767,6 +1767,10 @@ module ck_eject_tb;
     end
     rconn_reset = 1'b0;
     rconn_reset_idx = '0;
+    // Reset falls after time zero, so every flop sees the edge whatever its initial value.
+    rst_n = 1'b1;
+    #0;
+    rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);

@@ -1750,6 +1750,12 @@ module ck_link_tb;
     end
     errors = 0;
     cycle = 0;
+
+    // Reset falls after time zero, so every flop sees the edge whatever its initial value.
+    phy_rst_n = 1'b1;
+    rst_n[0] = 1'b1;
+    rst_n[1] = 1'b1;
+    #0;
     phy_rst_n = 1'b0;
     rst_n[0] = 1'b0;
     rst_n[1] = 1'b0;

@@ -85,6 +85,9 @@ module ck_phy_bfm_tb;
   initial begin
     a_tx  = '0;
     b_tx  = '0;
+    // Reset falls after time zero, so every flop sees the edge whatever its initial value.
+    rst_n = 1'b1;
+    #0;
     rst_n = 1'b0;
     cycle = 0;
     repeat (3) @(posedge clk);

@@ -628,9 +628,13 @@ module ck_link_unit_tb;
         last_epoch[side][vc] = 0;
       end
     end
+    enable = '0;
+    // Reset falls after time zero, so every flop sees the edge whatever its initial value.
+    phy_rst_n = 1'b1;
+    rst_n = '1;
+    #0;
     phy_rst_n = 1'b0;
     rst_n = '0;
-    enable = '0;
     wait_cycles(5);
     phy_rst_n = 1'b1;
     rst_n = '1;

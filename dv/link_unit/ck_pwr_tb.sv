@@ -181,6 +181,9 @@ module ck_pwr_tb;
     void'($urandom(seed));
     errors = 0;
     checks = 0;
+    // Reset falls after time zero, so every flop sees the edge whatever its initial value.
+    rst_n = 1'b1;
+    #0;
     rst_n = 1'b0;
     cfg = '0;
     out_demand = '0;

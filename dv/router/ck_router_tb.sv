@@ -321,6 +321,10 @@ module ck_router_tb;
 
   // TEST SELECTION
   initial begin
+    // Reset falls after time zero, so every flop sees the edge whatever its initial value.
+    rst_n = 1'b1;
+    bfm_rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     bfm_rst_n = 1'b0;
     route_cfg = '0;

@@ -778,6 +778,10 @@ module ck_alloc_tb;
     out_credit     = '0;
     xbar_valid     = '0;
     xbar_flit      = '0;
+
+    // Reset falls after time zero, so every flop sees the edge whatever its initial value.
+    rst_n          = 1'b1;
+    #1;
     rst_n          = 1'b0;
     wait_cycles(3);
     @(negedge clk);

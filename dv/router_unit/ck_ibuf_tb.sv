@@ -517,8 +517,11 @@ module ck_ibuf_tb;
 
   initial begin
     int total;
-    rst_n = 1'b0;
+    // Reset falls after time zero, so every flop sees the edge whatever its initial value.
+    rst_n = 1'b1;
     run   = 1'b0;
+    #1;
+    rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

@@ -82,14 +82,6 @@ module ck_torus_tb;
     forever #5 clk = ~clk;
   end
 
-  // Random initial state can make a gated clock rise at time zero, before the first reset has
-  // reached the flops, so the design's assertions start once the resets have been applied.
-  initial begin
-    $assertoff;
-    repeat (8) @(posedge clk);
-    $asserton;
-  end
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
     node_rst_n_d <= node_rst_n;
