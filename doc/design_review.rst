@@ -149,3 +149,26 @@ case and pass, or says that none passes and why. Tests are those of the test lis
      - risk
      - No macro is added without a reason.
      - None passes. ``make power`` measures idle power above the target, and it is listed.
+   * - RCONN_RESET written while a rendezvous message's last write responses were outstanding
+       freed its entry without a completion or ACK, although every block had been placed, and an
+       entry closed by the reset still took DATA of its own generation and wrote it.
+     - serious
+     - An entry whose blocks have all been accepted and written at the reset is complete and is
+       released with its completion and ACK once its responses are back. Every other entry of the
+       connection is closed, freed once its issued writes are back, and later DATA for it is
+       dropped without a write.
+     - RESULT_RCONN
+   * - ``eject_unit_rdv_drop`` passed or failed with the build (a wrong completion in cycle 349
+       with line coverage), so its result did not show the state of the design.
+     - serious
+     - CAUSE_RDV_DROP
+     - ``eject_unit_rdv_drop``.
+   * - Benches that held reset low from time zero gave asynchronously reset flops no edge, so
+       they kept their random initial values until the first clock edge, and a clock gate could
+       pass an edge before any reset. The torus bench hid this by switching assertions off for
+       its first eight cycles.
+     - minor
+     - Every bench drives its resets high at time zero and low after it, and the torus assertions
+       are on from the first cycle. A register read offered in reset, alone and after a reset in
+       mid-traffic, returns the reset value of every counter and connection table entry.
+     - RESULT_EDGES

@@ -39,6 +39,7 @@ module ck_axi_mem
   int unsigned valid_percent = 100;  // chance per cycle that an idle R or B channel starts a beat
   bit out_of_order = 0;
   bit hold_writes = 0;  // AW and W not ready
+  longint unsigned responses_held_until = 0;  // no B shown before this cycle
   error_rule_t read_errors[$];
   error_rule_t write_errors[$];
 
@@ -73,6 +74,8 @@ module ck_axi_mem
   longint unsigned read_beats;
   longint unsigned write_beats;
   longint unsigned last_ar_cycle;
+  longint unsigned write_responses;  // B handshakes
+  longint unsigned last_response_cycle;
 
   // BACKDOOR
   function automatic logic [7:0] peek(input longint unsigned addr);
@@ -171,6 +174,16 @@ module ck_axi_mem
                                            input int unsigned valid_pct);
     ready_percent = ready_pct;
     valid_percent = valid_pct;
+  endfunction
+
+  // Holds every write response, queued or still to come, for the next cycles cycles. A later
+  // call replaces the hold.
+  function automatic void hold_write_responses(input longint unsigned cycles);
+    responses_held_until = cycle + cycles;
+  endfunction
+
+  function automatic int unsigned responses_waiting();
+    return b_queue.size() + ((rsp_q.b_valid === 1'b1) ? 1 : 0);
   endfunction
 
   function automatic bit idle();
@@ -347,8 +360,12 @@ module ck_axi_mem
       end
 
       // Write responses
-      if (rsp_q.b_valid && axi_req.b_ready) next.b_valid = 1'b0;
-      if (!next.b_valid && chance(valid_percent)) begin
+      if (rsp_q.b_valid && axi_req.b_ready) begin
+        next.b_valid = 1'b0;
+        write_responses++;
+        last_response_cycle = cycle;
+      end
+      if (!next.b_valid && cycle >= responses_held_until && chance(valid_percent)) begin
         int index;
         index = pick(b_queue);
         if (index >= 0) begin

@@ -132,6 +132,148 @@ module ck_csr_tb;
     if (rst_n && cfg_written) writes_seen++;
   end
 
+
+  // FIRST ACCESS AFTER RESET
+  // Counters and connection tables, one address per reset, read by an access that is offered in
+  // reset and held until the slave takes it. Reset values are those of the register map.
+  localparam int unsigned RELEASE_LIMIT = 6;  // edges from rst_n rising to a held access
+  logic [15:0] first_addresses[$];
+  bit traffic_on = 0;
+
+  function automatic void list_first_addresses();
+    for (int l = 0; l < NUM_LINKS; l++)
+      for (int c = 0; c < 8; c++) first_addresses.push_back(16'h800 + 16'(32 * l + 4 * c));
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int c = 0; c < 3; c++) first_addresses.push_back(16'hA00 + 16'(16 * p + 4 * c));
+    for (int c = 0; c < 13; c++) first_addresses.push_back(16'hB00 + 16'(4 * c));
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int c = 0; c < 3; c++) first_addresses.push_back(16'hC00 + 16'(16 * p + 4 * c));
+    for (int i = 0; i < 64; i++) begin
+      first_addresses.push_back(16'h100 + 16'(8 * i));
+      first_addresses.push_back(16'h104 + 16'(8 * i));
+      first_addresses.push_back(16'h300 + 16'(8 * i));
+      first_addresses.push_back(16'h304 + 16'(8 * i));
+    end
+  endfunction
+
+  function automatic bit is_counter(input logic [15:0] addr);
+    return addr >= 16'h800;
+  endfunction
+
+  // Random event pulses on every source while traffic_on is set
+  task automatic drive_events();
+    forever begin
+      @(posedge clk);
+      if (traffic_on) begin
+        ck_eject_evt_t eject;
+        for (int l = 0; l < NUM_LINKS; l++) link_evt[l] <= ck_link_evt_t'($urandom);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          router_evt[p] <= ck_router_evt_t'($urandom);
+          pwr_evt[p] <= ck_pwr_evt_t'($urandom);
+        end
+        inject_evt <= ck_inject_evt_t'($urandom);
+        eject = ck_eject_evt_t'($urandom);
+        if (eject.pkt_ejected == 2'd3) eject.pkt_ejected = 2'd2;
+        eject_evt <= eject;
+      end else begin
+        link_evt   <= '0;
+        router_evt <= '0;
+        pwr_evt    <= '0;
+        inject_evt <= '0;
+        eject_evt  <= '0;
+      end
+    end
+  endtask
+
+  // A read offered in reset, released after hold edges. It must not complete in reset, must
+  // complete within RELEASE_LIMIT edges of the release, and must return the reset value.
+  task automatic held_read(input logic [15:0] addr, input int hold, input string when);
+    int edges;
+    apb_req.paddr   <= addr;
+    apb_req.pwrite  <= 1'b0;
+    apb_req.pwdata  <= '0;
+    apb_req.pstrb   <= 4'h0;
+    apb_req.psel    <= 1'b1;
+    apb_req.penable <= 1'b0;
+    @(posedge clk);
+    apb_req.penable <= 1'b1;
+    repeat (hold) begin
+      @(posedge clk);
+      if (apb_rsp.pready) fail($sformatf("%s: PREADY in reset at %h", when, addr));
+    end
+    rst_n <= 1'b1;
+    edges = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while (!apb_rsp.pready && edges < 20);
+    if (!apb_rsp.pready) fail($sformatf("%s: read at %h never completed", when, addr));
+    else if (edges > RELEASE_LIMIT)
+      fail($sformatf("%s: read at %h completed %0d edges after the release", when, addr, edges));
+    if (apb_rsp.pslverr) fail($sformatf("%s: read at %h gave PSLVERR", when, addr));
+    if (apb_rsp.prdata !== 32'h0)
+      fail($sformatf("%s: first read at %h gives %h, reset value 0", when, addr, apb_rsp.prdata));
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic test_first_cycle();
+    int unsigned nonzero;
+    list_first_addresses();
+    nonzero = 0;
+    fork
+      drive_events();
+    join_none
+    foreach (first_addresses[k]) begin
+      logic [15:0] addr;
+      logic [31:0] data;
+      bit          slverr;
+      addr = first_addresses[k];
+
+      // Reset alone
+      @(posedge clk);
+      rst_n <= 1'b0;
+      held_read(addr, $urandom_range(4, 1), "after reset");
+
+      // Reset in mid-traffic: events on every source, and for a table entry a write that the
+      // reset cuts in its access phase after an earlier write has landed.
+      traffic_on = 1;
+      repeat ($urandom_range(30, 10)) @(posedge clk);
+      if (is_counter(addr)) begin
+        apb_access(addr, 1'b0, '0, '0, data, slverr);
+        if (data != 0) nonzero++;
+      end else begin
+        wr(addr, 32'hFFFF_FFFF);
+        apb_access(addr, 1'b0, '0, '0, data, slverr);
+        if (data != 0) nonzero++;
+        apb_req.paddr   <= addr;
+        apb_req.pwrite  <= 1'b1;
+        apb_req.pwdata  <= $urandom;
+        apb_req.pstrb   <= 4'hF;
+        apb_req.psel    <= 1'b1;
+        apb_req.penable <= 1'b0;
+        @(posedge clk);
+        apb_req.penable <= 1'b1;
+      end
+      @(negedge clk);
+      rst_n = 1'b0;
+      traffic_on = 0;
+      @(posedge clk);
+      apb_req.psel    <= 1'b0;
+      apb_req.penable <= 1'b0;
+      @(posedge clk);
+      held_read(addr, $urandom_range(4, 1), "after a reset in traffic");
+    end
+    $display("%0d addresses read first after each reset, %0d of them nonzero before the second",
+             first_addresses.size(), nonzero);
+    // Nearly every counter sees an event, and every table entry takes the write.
+    if (nonzero < first_addresses.size() - 8)
+      fail($sformatf("only %0d addresses held a value before the reset in traffic", nonzero));
+  endtask
+
+  string test_name;
+
   initial begin
     apb_req = '0;
     link_status = '0;
@@ -145,6 +287,13 @@ module ck_csr_tb;
     rst_n = 1'b1;
     #0;
     rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (test_name == "first_cycle") begin
+      test_first_cycle();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
 
     // no ready in reset, even with an access waiting
     apb_req.psel  <= 1'b1;
@@ -394,7 +543,7 @@ module ck_csr_tb;
   end
 
   initial begin
-    #20000;
+    #($test$plusargs("test=first_cycle") ? 400000 : 20000);
     $display("%%Error: watchdog");
     $finish;
   end

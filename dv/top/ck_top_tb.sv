@@ -1252,6 +1252,7 @@ module ck_top_tb;
   endtask
 
 `include "dv/top/ck_top_power_tests.svh"
+`include "dv/top/ck_top_conn_reset_tests.svh"
 
   // REGISTER ACCESS IN THE FIRST CYCLE
   // One access per row of the register map, offered on both nodes while they are in reset, with
@@ -1413,6 +1414,9 @@ module ck_top_tb;
       "power_off": test_power_off();
       "power_gates": test_power_gates();
       "rts_burst": test_rts_burst();
+      "rconn_reset_held": test_rconn_reset("held");
+      "rconn_reset_after_b": test_rconn_reset("after_b");
+      "rconn_reset_arriving": test_rconn_reset("arriving");
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -82,6 +82,15 @@ module ck_torus_tb;
     forever #5 clk = ~clk;
   end
 
+  // Random initial state can raise a gated clock at time zero, before the resets fall at time
+  // one, so the design's assertions are switched on once the resets are low, ahead of the first
+  // clock edge.
+  initial begin
+    $assertoff;
+    #2;
+    $asserton;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     node_rst_n_d <= node_rst_n;
