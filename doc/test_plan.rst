@@ -149,11 +149,13 @@ instance of the unit hits it, in any bench.
        the release, and one to an unmapped address (``c_first_ID`` to ``c_first_UNMAPPED``)
      - ``ck_csr``
      - 24
-     - ``top_first_cycle_regs``
+     - ``top_first_cycle_regs``, and ``csr_first_cycle`` for the counter and connection table
+       rows
 
 EXOKAY has no point, because the block issues no exclusive access and a slave may not return it
 to a normal one. A register array counts as one row, and each run of ``top_first_cycle_regs``
-picks one entry of it.
+picks one entry of it. ``csr_first_cycle`` reads every entry of the counter and connection
+table arrays, one per reset, after a reset alone and after a reset in mid-traffic.
 
 Results
 -------

@@ -31,6 +31,11 @@
                      target));
   endtask
 
+  function automatic bit all_delivered(input ck_ref_msg m);
+    for (int k = 0; k < int'(m.packets); k++) if (m.delivered[k] == 0) return 0;
+    return 1;
+  endfunction
+
   task automatic wait_send_done(input ck_ref_msg m, input longint unsigned limit);
     longint unsigned start;
     start = cycle;
@@ -56,7 +61,9 @@
   endtask
 
   // when: "held" resets while the write responses are held, "after_b" in the cycle after the
-  // last write response, "arriving" while DATA is still on its way.
+  // last write response, "arriving" while DATA is still on its way and the closed entry still
+  // waits for its write responses, "arriving_drained" while DATA is on its way after the entry's
+  // issued writes are back.
   task automatic test_rconn_reset(input string when);
     ck_ref_msg       old;
     int unsigned     bytes;
@@ -68,14 +75,16 @@
     longint unsigned beats_at_reset;
     longint unsigned reset_cycle;
     longint unsigned response_cycle;
+    bit              arriving;
 
     enable_rendezvous();
-    bytes = when == "arriving" ? ARRIVING_BYTES : HELD_BYTES;
+    arriving = when == "arriving" || when == "arriving_drained";
+    bytes = arriving ? ARRIVING_BYTES : HELD_BYTES;
     bursts = (bytes + PACKET_BYTES - 1) / PACKET_BYTES;
     beats_start = u_node1.u_mem.write_beats;
     responses_start = u_node1.u_mem.write_responses;
     reads_start = u_node0.u_mem.read_bursts;
-    if (when != "arriving") u_node1.u_mem.hold_write_responses(1_000_000);
+    if (when != "arriving_drained") u_node1.u_mem.hold_write_responses(1_000_000);
 
     // The destination is 4 KB aligned, so each DATA packet is one burst.
     old = send(0, 0, bytes, 0, 48'h0009_0000_0000);
@@ -132,7 +141,9 @@
           longint unsigned seen;
           quiet_since = cycle;
           seen = u_node1.u_mem.write_beats;
-          while (cycle - quiet_since < QUIET_CYCLES || !u_node1.u_mem.idle()) begin
+          while (cycle - quiet_since < QUIET_CYCLES || u_node1.u_mem.aw_queue.size() != 0 ||
+                 u_node1.u_mem.w_queue.size() != 0 ||
+                 (when == "arriving_drained" && !u_node1.u_mem.idle())) begin
             @(posedge clk);
             if (u_node1.u_mem.write_beats != seen) begin
               seen = u_node1.u_mem.write_beats;
@@ -152,13 +163,26 @@
         if (u_node1.u_mem.write_beats != beats_at_reset)
           fail("a write was issued during the reset's register access");
         u_node0.u_mem.ready_percent = 100;
+
+        // The rest of the DATA reaches node 1 while the closed entry waits for its writes
+        if (when == "arriving") begin
+          while (!all_delivered(old) && cycle - reset_cycle < 20000) @(posedge clk);
+          repeat (200) @(posedge clk);
+          if (u_node1.u_mem.write_responses != responses_start)
+            fail("a write response left during the hold");
+          $display("[%0d] write responses released, %0d held", cycle,
+                   u_node1.u_mem.responses_waiting());
+          u_node1.u_mem.hold_write_responses(0);
+        end
       end
     endcase
 
     // The old message ends
     wait_send_done(old, 4 * msg_timeout + 20000);
     repeat (500) @(posedge clk);
-    if (when == "arriving") begin
+    if (arriving) begin
+      if (!all_delivered(old))
+        fail($sformatf("the DATA of closed %s did not all reach node 1", old.name()));
       if (old.send_done && old.send_status != ST_TIMEOUT)
         fail($sformatf("closed %s ended at the sender with %s, expected TIMEOUT", old.name(),
                        old.send_status.name()));
@@ -188,6 +212,6 @@
     if (u_node1.u_mem.write_beats - beats_at_reset != new_beats)
       fail($sformatf("node 1 wrote %0d beats after the restart, its new messages have %0d",
                      u_node1.u_mem.write_beats - beats_at_reset, new_beats));
-    if (when == "arriving" && old.recv_done)
+    if (arriving && old.recv_done)
       fail($sformatf("closed %s completed after the restart", old.name()));
   endtask

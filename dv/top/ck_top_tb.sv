@@ -1417,6 +1417,7 @@ module ck_top_tb;
       "rconn_reset_held": test_rconn_reset("held");
       "rconn_reset_after_b": test_rconn_reset("after_b");
       "rconn_reset_arriving": test_rconn_reset("arriving");
+      "rconn_reset_drained": test_rconn_reset("arriving_drained");
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();
