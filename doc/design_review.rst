@@ -4,7 +4,9 @@ Design review
 The architecture plan was reviewed before any design work by reviewers who took no part in it
 and had only the requirements and the plan. They worked concrete cases through the plan and
 reported the faults they could show. A second reading of the plan later added five rows, and a
-review of the specification's rendezvous, carrier and low-power rules added five more.
+review of the specification's rendezvous, carrier and low-power rules added five more. The last
+three rows came later, from the receive connection reset rule, a bench whose result depended on
+its build, and the reset sequence of the benches.
 
 Every fix below is part of the design. The last column names the tests or runs that cover the
 case and pass, or says that none passes and why. Tests are those of the test lists, and
@@ -149,26 +151,28 @@ case and pass, or says that none passes and why. Tests are those of the test lis
      - risk
      - No macro is added without a reason.
      - None passes. ``make power`` measures idle power above the target, and it is listed.
-   * - RCONN_RESET written while a rendezvous message's last write responses were outstanding
-       freed its entry without a completion or ACK, although every block had been placed, and an
-       entry closed by the reset still took DATA of its own generation and wrote it.
+   * - The earlier RCONN_RESET rule freed an entry whose last write responses were outstanding
+       without a completion or ACK, although every block had been placed, and let an entry closed
+       by the reset take and write DATA of its own generation until it was freed.
      - serious
      - An entry whose blocks have all been accepted and written at the reset is complete and is
        released with its completion and ACK once its responses are back. Every other entry of the
        connection is closed, freed once its issued writes are back, and later DATA for it is
        dropped without a write.
-     - RESULT_RCONN
+     - ``top_rconn_reset_held``, ``top_rconn_reset_after_b``, ``top_rconn_reset_arriving`` and
+       ``top_rconn_reset_drained``.
    * - ``eject_unit_rdv_drop`` passed or failed with the build (a wrong completion in cycle 349
        with line coverage), so its result did not show the state of the design.
      - serious
-     - CAUSE_RDV_DROP
+     - The cause is not known. Until it is, the bench is built without line coverage.
      - ``eject_unit_rdv_drop``.
    * - Benches that held reset low from time zero gave asynchronously reset flops no edge, so
        they kept their random initial values until the first clock edge, and a clock gate could
        pass an edge before any reset. The torus bench hid this by switching assertions off for
        its first eight cycles.
      - minor
-     - Every bench drives its resets high at time zero and low after it, and the torus assertions
-       are on from the first cycle. A register read offered in reset, alone and after a reset in
+     - Every bench drives its resets high and then low before the first clock edge, and the torus
+       assertions are on from the first cycle. A register read offered in reset, alone and after a reset in
        mid-traffic, returns the reset value of every counter and connection table entry.
-     - RESULT_EDGES
+     - The tests of every bench, and ``csr_first_cycle``, ``top_first_cycle_regs``,
+       ``top_first_cycle`` and ``eject_unit_first_cycle``.
