@@ -82,11 +82,12 @@ module ck_torus_tb;
     forever #5 clk = ~clk;
   end
 
-  // Random initial state can make a gated clock rise at time zero, before the first reset has
-  // reached the flops, so the design's assertions start once the resets have been applied.
+  // Random initial state can raise a gated clock at time zero, before the resets fall at time
+  // one, so the design's assertions are switched on once the resets are low, ahead of the first
+  // clock edge.
   initial begin
     $assertoff;
-    repeat (8) @(posedge clk);
+    #2;
     $asserton;
   end
 
