@@ -29,10 +29,6 @@ VERILATOR_FLAGS = [
 # make coverage and the planted faults all use that build. The hierarchical torus builds are the
 # exception: with coverage one took over 16 minutes on two cores without finishing.
 COVERAGE = ["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f"]
-# eject_unit_rdv_drop fails in a build with line coverage (a wrong completion in cycle 349) and
-# passes without it, with or without the cover points. Until the cause is known, that bench
-# keeps the cover points and user coverage only.
-NO_LINE_COVERAGE = {("dv/eject_unit", "ck_eject_tb")}
 # The testbenches' timing processes become single functions of 100,000 lines or more,
 # which gcc takes over half an hour to optimize, so the C++ is built without optimization
 # unless a folder's build.flags asks for it (its -MAKEFLAGS come later and win).
@@ -173,8 +169,6 @@ def build(cores, root, bench, base=None, priority=0.0):
     flags, make, _ = bench_flags(root, bench)
     jobs = max(2, cores.count // 2)
     coverage = [] if "--hierarchical" in flags else COVERAGE
-    if (folder, top) in NO_LINE_COVERAGE:
-        coverage = [flag for flag in coverage if flag != "--coverage-line"]
     verilate = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", " ".join(MAKE_FLAGS), *flags,
                 "--top-module", top, "-f", filelist, *coverage, "--Mdir", obj, "-o", "sim"]
     log = os.path.join(obj, "build.log")
