@@ -159,8 +159,9 @@ case and pass, or says that none passes and why. Tests are those of the test lis
        released with its completion and ACK once its responses are back. Every other entry of the
        connection is closed, freed once its issued writes are back, and later DATA for it is
        dropped without a write.
-     - ``top_rconn_reset_held``, ``top_rconn_reset_after_b``, ``top_rconn_reset_arriving`` and
-       ``top_rconn_reset_drained``.
+     - ``top_rconn_reset_held``, ``top_rconn_reset_after_b`` and ``top_rconn_reset_drained``.
+       ``top_rconn_reset_arriving`` fails and is listed. Its late DATA, which reaches an entry
+       still waiting for its write responses, is written, and the message completes with its ACK.
    * - ``eject_unit_rdv_drop`` passed or failed with the build (a wrong completion in cycle 349
        with line coverage), so its result did not show the state of the design.
      - serious
