@@ -159,14 +159,16 @@ case and pass, or says that none passes and why. Tests are those of the test lis
        released with its completion and ACK once its responses are back. Every other entry of the
        connection is closed, freed once its issued writes are back, and later DATA for it is
        dropped without a write.
-     - ``top_rconn_reset_held``, ``top_rconn_reset_after_b`` and ``top_rconn_reset_drained``.
-       ``top_rconn_reset_arriving`` fails and is listed. Its late DATA, which reaches an entry
-       still waiting for its write responses, is written, and the message completes with its ACK.
+     - ``top_rconn_reset_held``, ``top_rconn_reset_after_b``, ``top_rconn_reset_arriving`` and
+       ``top_rconn_reset_drained``, and ``eject_unit_rcv_reset``.
    * - ``eject_unit_rdv_drop`` passed or failed with the build (a wrong completion in cycle 349
        with line coverage), so its result did not show the state of the design.
      - serious
-     - The cause is not known. Until it is, the bench is built without line coverage.
-     - ``eject_unit_rdv_drop``.
+     - The test sent two messages of one connection on different host outputs in the same time
+       step, so their arrival order depended on the scheduling of testbench processes, which
+       line coverage changes. Each connection's packets now use one host output, as the sender's
+       do, and the bench is built with line coverage like the others.
+     - ``eject_unit_rdv_drop`` and ``eject_unit_rdv_order`` in the coverage build of ``make test``.
    * - Benches that held reset low from time zero gave asynchronously reset flops no edge, so
        they kept their random initial values until the first clock edge, and a clock gate could
        pass an edge before any reset. The torus bench hid this by switching assertions off for
