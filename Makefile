@@ -68,10 +68,11 @@ pnr:
 # GATE-LEVEL SIMULATION
 # gate-test runs one top-level test with the synthesized netlist of a laid-out unit in place of
 # its RTL in both nodes. The netlist has no CFG parameter, so the one ck_icn passes is dropped
-# (PINNOTFOUND). It was built for the default configuration, which dv/top/tb.f uses.
+# (PINNOTFOUND). It was built for the default configuration, which dv/top/tb.f uses. A missing
+# netlist is synthesized by the layout flow first.
 # gate-reset resets the netlist of the whole block in Icarus from unknown state.
 GATE := $(BUILD)/gate
-GATE_UNIT ?= ck_link
+GATE_UNIT ?= ck_pwr
 GATE_UNIT_NETLIST ?= $(BUILD)/pnr/results/asap7/$(GATE_UNIT)/base/1_2_yosys.v
 GATE_NETLIST ?= $(NETLIST)
 GATE_RUN := +test=single +bytes=8192 +seed=6
@@ -81,7 +82,11 @@ SRAM_MODELS := $(wildcard dv/gate/fakeram7_*.v)
 
 gate: gate-test gate-reset
 
-gate-test:
+$(BUILD)/pnr/results/asap7/%/base/1_2_yosys.v:
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
+	  UNIT=$* NUM_CORES=$(or $(NUM_CORES),2) synth
+
+gate-test: $(GATE_UNIT_NETLIST)
 	mkdir -p $(GATE)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
 	  --timescale 1ns/1ps --x-assign unique --x-initial unique -j 2 \
