@@ -89,8 +89,10 @@ foreach corner $::env(CORNERS) {
 }
 # Every flop data input and every output must be timed. A pin tied to a constant is not.
 proc tied_off {pin} {
-  if {[catch {get_nets -quiet -of_objects $pin} net]} {
+  if {[llength [get_ports -quiet [get_full_name $pin]]] > 0} {
     set net [get_nets -quiet [get_full_name $pin]]
+  } else {
+    set net [get_nets -quiet -of_objects $pin]
   }
   if {$net eq ""} {
     return 1
