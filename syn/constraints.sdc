@@ -17,10 +17,9 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs
 set_load 4 [all_outputs]
 
 # UNIT INPUTS
-# A unit laid out alone gets most of its inputs from flops of other units, and the block's clock
-# tree clocks those at the insertion delay of the unit's own flops. Such an input is therefore
-# timed from the clock pin of one of the unit's first flops behind the clock port, at each
-# corner, with the same delays as above. The block's own ports keep the ideal edge.
+# Inside the block a unit's inputs come from flops that the block's clock tree clocks with the
+# unit's own, so a unit laid out alone times them from the clock pin of one of its flops at each
+# corner. The block's own ports keep the ideal edge.
 set block_inputs {phy_rx* apb_req* cmd_req* axi_rsp* cpl_rsp*}
 
 proc first_flop_clock {net_name} {
