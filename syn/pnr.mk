@@ -36,9 +36,8 @@ CORE_UTIL ?= 40
 export CORE_UTILIZATION = $(CORE_UTIL)
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
-# A unit whose inputs reach flops behind two clock gates cannot have its input hold repaired
-# within the flow's buffer limit, so HOLD_MARGIN=-1000 lets such a run finish unrepaired and
-# the report then shows the hold slack it has.
+# HOLD_MARGIN=-1000 leaves hold unrepaired, so that a run whose hold repair would stop at the
+# flow's buffer limit still ends and the report shows the hold slack it has.
 HOLD_MARGIN ?= 5
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN)
 export SETUP_SLACK_MARGIN = 0
