@@ -25,15 +25,19 @@ endmodule
 module ck_swalloc_sva
   import ck_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input ck_grant_t [NUM_PORTS-1:0] grant,
-    input ck_grant_t [NUM_PORTS-1:0] take,
-    input logic      [NUM_PORTS-1:0] in_joined,
-    input logic      [NUM_PORTS-1:0] in_last,
-    input logic      [NUM_PORTS-1:0] out_held,
-    input logic      [NUM_PORTS-1:0] hold_valid,
-    input ck_grant_t [NUM_PORTS-1:0] hold
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0]         req,
+    input logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] head_ports,
+    input logic       [NUM_PORTS-1:0]                           out_enable,
+    input logic       [NUM_PORTS-1:0][LEN_W:0]                  in_remaining,
+    input ck_grant_t  [NUM_PORTS-1:0]                           grant,
+    input ck_grant_t  [NUM_PORTS-1:0]                           take,
+    input logic       [NUM_PORTS-1:0]                           in_joined,
+    input logic       [NUM_PORTS-1:0]                           in_last,
+    input logic       [NUM_PORTS-1:0]                           out_held,
+    input logic       [NUM_PORTS-1:0]                           hold_valid,
+    input ck_grant_t  [NUM_PORTS-1:0]                           hold
 );
 `include "ck_swalloc_sva.svh"
 endmodule

@@ -46,3 +46,57 @@
     assert property (@(posedge clk) disable iff (!rst_n)
       hold_valid[port] |-> out_held[hold[port].out_port]);
   end
+
+  // STARVATION BOUND
+  // The specification's bound holds with outputs always ready and packets arriving without
+  // gaps, so a cycle in which an output is disabled or a joined input misses its tail is not
+  // counted. A head request that drops other than after a take at its output or a grant of
+  // its VC has lost its credit, and its count starts again.
+  localparam int unsigned SVA_STARVE_CYCLES = 2221;
+  localparam int unsigned SVA_WAIT_W = 12;
+
+  logic      [NUM_PORTS-1:0]                              sva_take_q;
+  ck_grant_t [NUM_PORTS-1:0]                              sva_grant_q;
+  logic                                                   sva_counted;
+  logic      [NUM_PORTS-1:0][NUM_VCS-1:0][SVA_WAIT_W-1:0] sva_waited;
+
+  always_comb begin
+    sva_counted = out_enable == '1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (in_joined[port] && in_remaining[port] <= 1 && !in_last[port]) sva_counted = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_take_q  <= '0;
+      sva_grant_q <= '0;
+      sva_waited  <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) sva_take_q[port] <= take[port].valid;
+      sva_grant_q <= grant;
+      for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          logic head_grant;
+          logic dropped;
+          head_grant = grant[in_port].valid && !grant[in_port].second
+              && grant[in_port].in_vc == ck_vc_t'(vc);
+          dropped = !req[in_port][vc][0].valid && !sva_take_q[req[in_port][vc][0].out_port]
+              && !(sva_grant_q[in_port].valid && sva_grant_q[in_port].in_vc == ck_vc_t'(vc));
+          if (head_ports[in_port][vc] == '0 || head_grant || dropped) begin
+            sva_waited[in_port][vc] <= '0;
+          end else if (sva_counted && sva_waited[in_port][vc] != '1) begin
+            sva_waited[in_port][vc] <= sva_waited[in_port][vc] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar in_port = 0; in_port < NUM_PORTS; in_port++) begin : g_sva_starve
+    for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+      a_sva_starvation_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        sva_waited[in_port][vc] < SVA_WAIT_W'(SVA_STARVE_CYCLES));
+    end
+  end
