@@ -145,8 +145,8 @@ $(POWER)/sim/sim: $(POWER_SOURCES)
 # planted faults M21 (k-induction, with a cover that shows the two copies differ) and M06. A task passes
 # only when sby reports PASS, so a failed, undecided or broken proof fails the target.
 FORMAL_TASKS := ck_link.bmc ck_link.cover ck_eject.bmc ck_eject.cover ck_ibuf.slots ck_ibuf.flits \
-  ck_ibuf.cover ck_swalloc.prove ck_swalloc.cover ck_vcalloc.bmc ck_vcalloc.cover \
-  ck_escape_ring.prove ck_escape_ring.cover
+  ck_ibuf.cover ck_swalloc.prove ck_swalloc.cover ck_swalloc_bound.prove ck_swalloc_bound.cover \
+  ck_vcalloc.bmc ck_vcalloc.cover ck_escape_ring.prove ck_escape_ring.cover
 FORMAL_JOBS ?= 3
 
 formal:
