@@ -3,7 +3,12 @@ foreach lib $env(LIB_FILES) {
   read_liberty $lib
 }
 read_verilog $env(NETLIST)
-link_design ck_icn
+# TOP names another module for a run of one unit.
+if {[info exists env(TOP)] && $env(TOP) ne ""} {
+  link_design $env(TOP)
+} else {
+  link_design ck_icn
+}
 read_sdc $env(SDC_FILE)
 
 # Resets are not buffered before placement, so only data pins are timed here.
@@ -122,7 +127,8 @@ foreach unit [lsort [array names worst_slack]] {
   report_checks -to $worst_pin($unit) -path_delay max -fields {fanout cap slew} -digits 1 \
     >> $env(PATHS_FILE)
 }
-# A unit without registers is timed by the worst path through its pins.
+# A unit without registers is timed by the worst path through its pins. A unit that synthesis
+# flattened into its parent has no block of its own, so its cells' pins stand in.
 foreach unit [lsort [array names cells]] {
   if {[info exists worst_slack($unit)]} {
     continue
@@ -130,6 +136,16 @@ foreach unit [lsort [array names cells]] {
   set path {}
   if {[info exists blocks($unit)]} {
     set pins [get_pins -of_objects [lindex $blocks($unit) 0]]
+  } else {
+    set unit_cells {}
+    foreach inst [get_cells -hierarchical *] {
+      if {![get_property $inst is_hierarchical] && [unit_of [get_full_name $inst]] eq $unit} {
+        lappend unit_cells $inst
+      }
+    }
+    set pins [get_pins -of_objects $unit_cells]
+  }
+  if {[llength $pins] > 0} {
     set path [find_timing_paths -through $pins -path_delay max]
   }
   if {[llength $path] == 0} {
