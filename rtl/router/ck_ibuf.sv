@@ -40,6 +40,8 @@ module ck_ibuf
   localparam int unsigned RAM_DEPTH = 256;
   localparam int unsigned ROW_W = $clog2(RAM_DEPTH);
   localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned SLICE_W = 64;
+  localparam int unsigned NUM_SLICES = FLIT_W / SLICE_W;
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [IDX_W-1:0] idx_t;
@@ -94,6 +96,8 @@ module ck_ibuf
   logic jn_active;
   slot_t jn_slot;
   idx_t jn_idx;
+  slot_t addr_slot;  // copy of jn_slot for the RAM address and bank lookup
+  idx_t addr_idx;
   logic [LEN_W-1:0] jn_len;
   ck_port_e jn_out_port;
   logic [NUM_PORTS-1:0] jn_port_hot;
@@ -110,7 +114,7 @@ module ck_ibuf
 
   // READ DATA STAGE
   logic rdq_valid;
-  logic rdq_bank;
+  logic [FLIT_W-1:0] rdq_data;
   logic rdq_head;
   logic rdq_tail;
   logic rdq_poison;
@@ -190,7 +194,7 @@ module ck_ibuf
   assign flit_ready = !(arr_active && arr_slot == jn_slot) || jn_idx < arr_count;
   assign rd_fire = jn_active && flit_ready && (accept & jn_port_hot) != '0;
   assign rd_tail = rd_fire && jn_at_tail;
-  assign rd_bank = slot_bank[jn_slot][jn_idx];
+  assign rd_bank = slot_bank[addr_slot][addr_idx];
   assign busy = jn_active;
   assign last = rd_tail;
   assign grant_slot = grant.second ? vc_second[grant.in_vc] : vc_head[grant.in_vc];
@@ -198,6 +202,23 @@ module ck_ibuf
   assign next_node = ck_neighbour(route_cfg, route_cfg.here, jn_out_port);
   assign rd_la = ck_route_la(route_cfg, next_node, slot_dst[jn_slot], slot_host[jn_slot]);
 
+  // The RAM address and the bank lookup read their own copy of the slot and flit index, which
+  // splits the fanout of jn_slot. The keep attribute on both blocks stops synthesis from merging
+  // the copy back into jn_slot and jn_idx.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_slot <= '0;
+      addr_idx  <= '0;
+    end else if (grant.valid) begin
+      addr_slot <= grant_slot;
+      addr_idx  <= '0;
+    end else if (rd_fire) begin
+      addr_idx <= addr_idx + 1'b1;
+    end
+  end
+
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       jn_active   <= 1'b0;
@@ -236,7 +257,6 @@ module ck_ibuf
 
   always_ff @(posedge clk) begin
     if (rd_fire) begin
-      rdq_bank    <= rd_bank;
       rdq_head    <= jn_idx == '0;
       rdq_tail    <= rd_tail;
       rdq_poison  <= slot_poison[jn_slot][jn_idx];
@@ -247,9 +267,25 @@ module ck_ibuf
     end
   end
 
+  // BANK SELECT
+  // Each 64 data bits get their own copy of the bank select, so that no one flop drives the
+  // whole flit through a buffer chain. The keep attribute stops synthesis from merging the
+  // copies back into one flop.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_bank_select
+    logic bank_copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (rd_fire) bank_copy <= rd_bank;
+    end
+
+    assign rdq_data[slice*SLICE_W+:SLICE_W] = bank_copy ?
+        bank_rdata[1][slice*SLICE_W+:SLICE_W] : bank_rdata[0][slice*SLICE_W+:SLICE_W];
+  end
+
   // LOOKAHEAD REWRITE
   always_comb begin
-    rdq_hdr = ck_hdr_flit_t'(bank_rdata[rdq_bank]);
+    rdq_hdr = ck_hdr_flit_t'(rdq_data);
     if (rdq_rewrite) begin
       rdq_hdr.hdr.route.la_port = rdq_la.port;
       rdq_hdr.hdr.route.la_prod = rdq_la.prod;
@@ -524,7 +560,7 @@ module ck_ibuf
   // The write takes the bank the read leaves idle. Either bank can hold every slot, so the
   // two never collide.
   assign write_row  = slot_row(wr_slot, wr_idx);
-  assign read_row   = slot_row(jn_slot, jn_idx);
+  assign read_row   = slot_row(addr_slot, addr_idx);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic bank_read;
@@ -597,6 +633,8 @@ module ck_ibuf
     end
   end
 
+  a_address_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) addr_slot == jn_slot && addr_idx == jn_idx);
   a_tail_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
     jn_active |-> jn_at_tail == (jn_idx == idx_t'(jn_len)) && jn_port_hot[jn_out_port]);
