@@ -26,13 +26,13 @@ module ck_xbar
       assign select[out][in] = in_valid[in] && in_port[in] == ck_port_e'(out);
     end
 
-    // An idle or disabled slice drives zeros, so its output wires do not toggle.
+    // An idle slice drives zeros, so its output wires do not toggle. A disabled slice is never
+    // selected, so the enable is left out of the data path and need not reach all its bits.
     always_comb begin
       out_flit[out] = '0;
       for (int in = 0; in < NUM_PORTS; in++) begin
         if (select[out][in]) out_flit[out] = out_flit[out] | in_flit[in];
       end
-      if (!enable[out]) out_flit[out] = '0;
     end
 
     assign out_valid[out] = enable[out] && select[out] != '0;
