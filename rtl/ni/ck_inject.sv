@@ -116,48 +116,56 @@ module ck_inject
 
   logic [CFG.xfer_entries-1:0] xfer_stop;
   logic [CFG.xfer_entries-1:0] xfer_active;
+  logic [          XFER_W-1:0] pick_entry;
+  logic [       MSG_SEQ_W-1:0] pick_seq;
+  logic [           GEN_W-1:0] pick_gen;
+  logic [       MSG_LEN_W-2:0] pick_last_byte;
 
   ck_inject_msg #(
       .CFG(CFG)
   ) u_msg (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .here           (route_cfg.here),
-      .msg_timeout    (ni_cfg.msg_timeout),
-      .sconn          (sconn),
-      .sconn_reset    (sconn_reset),
-      .sconn_reset_idx(sconn_reset_idx),
-      .head_cmd       (head_cmd),
-      .head_window_ok (head_window_ok),
-      .head_host      (head_host),
-      .issue_ready    (issue_ready),
-      .issue_fire     (issue_fire),
-      .issue_cmd      (issue_cmd),
-      .issue_msg      (issue_msg),
-      .sent_valid     (sent_valid),
-      .sent_entry     (sent_entry),
-      .read_err_valid (read_err_valid),
-      .read_err_entry (read_err_entry),
-      .cut_valid      (cut_valid),
-      .payload_done   (payload_done),
-      .rts_sent_valid (rts_sent_valid),
-      .rts_sent_entry (rts_sent_entry),
-      .rx_resp_valid  (rx_resp_valid),
-      .rx_resp        (rx_resp),
-      .cts_valid      (cts_valid),
-      .cts_entry      (cts_entry),
-      .cts_tracker    (cts_tracker),
-      .cts_drop       (evt.cts_drop),
-      .xfer_stop      (xfer_stop),
-      .xfer_active    (xfer_active),
-      .bad_valid      (bad_valid),
-      .bad_ready      (bad_ready),
-      .bad_cpl        (bad_cpl),
-      .scpl_valid     (scpl_valid),
-      .scpl_ready     (scpl_ready),
-      .scpl           (scpl),
-      .timeout_evt    (evt.timeout),
-      .idle           (msg_idle)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .here            (route_cfg.here),
+      .msg_timeout     (ni_cfg.msg_timeout),
+      .sconn           (sconn),
+      .sconn_reset     (sconn_reset),
+      .sconn_reset_idx (sconn_reset_idx),
+      .head_cmd        (head_cmd),
+      .head_window_ok  (head_window_ok),
+      .head_host       (head_host),
+      .issue_ready     (issue_ready),
+      .issue_fire      (issue_fire),
+      .issue_cmd       (issue_cmd),
+      .issue_msg       (issue_msg),
+      .sent_valid      (sent_valid),
+      .sent_entry      (sent_entry),
+      .read_err_valid  (read_err_valid),
+      .read_err_entry  (read_err_entry),
+      .cut_valid       (cut_valid),
+      .payload_done    (payload_done),
+      .rts_sent_valid  (rts_sent_valid),
+      .rts_sent_entry  (rts_sent_entry),
+      .rx_resp_valid   (rx_resp_valid),
+      .rx_resp         (rx_resp),
+      .cts_valid       (cts_valid),
+      .cts_entry       (cts_entry),
+      .cts_tracker     (cts_tracker),
+      .cts_drop        (evt.cts_drop),
+      .xfer_stop       (xfer_stop),
+      .xfer_active     (xfer_active),
+      .lookup_entry    (pick_entry),
+      .lookup_seq      (pick_seq),
+      .lookup_gen      (pick_gen),
+      .lookup_last_byte(pick_last_byte),
+      .bad_valid       (bad_valid),
+      .bad_ready       (bad_ready),
+      .bad_cpl         (bad_cpl),
+      .scpl_valid      (scpl_valid),
+      .scpl_ready      (scpl_ready),
+      .scpl            (scpl),
+      .timeout_evt     (evt.timeout),
+      .idle            (msg_idle)
   );
 
   // RENDEZVOUS TRANSFERS
@@ -170,20 +178,24 @@ module ck_inject
   ck_inject_xfer #(
       .CFG(CFG)
   ) u_xfer (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .issue_fire (issue_fire),
-      .issue_msg  (issue_msg),
-      .cts_valid  (cts_valid),
-      .cts_entry  (cts_entry),
-      .cts_tracker(cts_tracker),
-      .stop       (xfer_stop),
-      .active     (xfer_active),
-      .data_valid (data_valid),
-      .data_head  (data_head),
-      .data_busy  (data_busy),
-      .data_done  (data_done),
-      .idle       (xfer_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .issue_fire    (issue_fire),
+      .issue_msg     (issue_msg),
+      .cts_valid     (cts_valid),
+      .cts_entry     (cts_entry),
+      .cts_tracker   (cts_tracker),
+      .pick_entry    (pick_entry),
+      .pick_seq      (pick_seq),
+      .pick_gen      (pick_gen),
+      .pick_last_byte(pick_last_byte),
+      .stop          (xfer_stop),
+      .active        (xfer_active),
+      .data_valid    (data_valid),
+      .data_head     (data_head),
+      .data_busy     (data_busy),
+      .data_done     (data_done),
+      .idle          (xfer_idle)
   );
 
   // PAYLOAD READS

@@ -50,7 +50,6 @@ module ck_inject_cmdq
   logic                         desc_ok;
   ck_cmd_desc_t                 desc;
   logic         [    QID_W-1:0] qid;
-  ck_cmd_t                      cmd;
   ck_cpl_t                      refused;
   logic         [    CNT_W-1:0] queue_count  [QUEUES];
   logic         [BAD_CNT_W-1:0] bad_count;
@@ -74,16 +73,24 @@ module ck_inject_cmdq
   assign cmd_rsp.ready = running && queue_ready[qid] && bad_in_ready;
   assign accept = cmd_req.valid && cmd_rsp.ready;
 
-  // The packet count and the last packet's size are worked out here, off the issue path.
-  logic [MSG_LEN_W-1:0] last_byte;
+  // QUEUED COMMAND
+  // The offset of the last byte is not queued. It is worked out at each queue head, off the issue
+  // path.
+  typedef struct packed {
+    logic                   rdv;
+    logic [IMM_W-1:0]       imm;
+    logic [TAG_W-1:0]       tag;
+    logic [MSG_LEN_W-1:0]   length;
+    logic [LINE_ADDR_W-1:0] remote_addr;
+    logic [LINE_ADDR_W-1:0] local_addr;
+    logic [CONN_W-1:0]      conn;
+  } queued_t;
 
-  assign last_byte = desc.length - 1'b1;
+  queued_t cmd;
 
   always_comb begin
     cmd             = '0;
     cmd.rdv         = adaptive_en && desc.length > eager_max;
-    cmd.last_idx    = last_byte[PKT_IDX_W+7:8];
-    cmd.last_beats  = BEAT_CNT_W'(last_byte[7:5]) + 1'b1;
     cmd.conn        = desc.conn;
     cmd.local_addr  = desc.local_addr[ADDR_W-1:5];
     cmd.remote_addr = desc.remote_addr[ADDR_W-1:5];
@@ -104,14 +111,18 @@ module ck_inject_cmdq
 
   logic unused_desc;
 
-  assign unused_desc = ^{desc.rsvd, last_byte[MSG_LEN_W-1], last_byte[4:0]};
+  assign unused_desc = ^desc.rsvd;
 
   // QUEUES
   logic [QUEUES-1:0] queue_pop;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    queued_t                 head;
+    logic    [MSG_LEN_W-1:0] last_byte;
+    logic                    unused_last_byte;
+
     ck_fifo #(
-        .data_t(ck_cmd_t),
+        .data_t(queued_t),
         .DEPTH (DEPTH)
     ) u_fifo (
         .clk      (clk),
@@ -122,9 +133,24 @@ module ck_inject_cmdq
         .in_data  (cmd),
         .out_valid(head_valid[q]),
         .out_ready(queue_pop[q]),
-        .out_data (head_cmd[q]),
+        .out_data (head),
         .count    (queue_count[q])
     );
+
+    assign last_byte = head.length - 1'b1;
+    assign unused_last_byte = last_byte[MSG_LEN_W-1];
+
+    always_comb begin
+      head_cmd[q]             = '0;
+      head_cmd[q].rdv         = head.rdv;
+      head_cmd[q].last_byte   = last_byte[MSG_LEN_W-2:0];
+      head_cmd[q].imm         = head.imm;
+      head_cmd[q].tag         = head.tag;
+      head_cmd[q].length      = head.length;
+      head_cmd[q].remote_addr = head.remote_addr;
+      head_cmd[q].local_addr  = head.local_addr;
+      head_cmd[q].conn        = head.conn;
+    end
   end
 
   ck_fifo #(

@@ -9,7 +9,7 @@ module ck_inject_msg
     input  logic                             clk,
     input  logic                             rst_n,
     input  ck_xyz_t                          here,
-    input  logic      [                23:0] msg_timeout,      // cycles, zero disables
+    input  logic      [                23:0] msg_timeout,       // cycles, zero disables
     input  ck_sconn_t [  CFG.send_conns-1:0] sconn,
     input  logic                             sconn_reset,
     input  logic      [          CONN_W-1:0] sconn_reset_idx,
@@ -23,14 +23,14 @@ module ck_inject_msg
     input  ck_cmd_t                          issue_cmd,
     output ck_msg_t                          issue_msg,
     // PACKETIZATION PROGRESS
-    input  logic                             sent_valid,       // last packet injected
+    input  logic                             sent_valid,        // last packet injected
     input  logic      [          XFER_W-1:0] sent_entry,
     input  logic                             rts_sent_valid,
     input  logic      [          XFER_W-1:0] rts_sent_entry,
-    input  logic                             read_err_valid,   // poisoned flit injected
+    input  logic                             read_err_valid,    // poisoned flit injected
     input  logic      [          XFER_W-1:0] read_err_entry,
-    input  logic                             cut_valid,        // payload packet queued
-    input  logic                             payload_done,     // payload packet injected
+    input  logic                             cut_valid,         // payload packet queued
+    input  logic                             payload_done,      // payload packet injected
     // RESPONSES RECEIVED
     input  logic                             rx_resp_valid,
     input  ck_resp_t                         rx_resp,
@@ -42,6 +42,11 @@ module ck_inject_msg
     // TRANSFERS STOPPED BY A CONNECTION RESET
     output logic      [CFG.xfer_entries-1:0] xfer_stop,
     input  logic      [CFG.xfer_entries-1:0] xfer_active,
+    // TRANSFER HEAD LOOKUP
+    input  logic      [          XFER_W-1:0] lookup_entry,
+    output logic      [       MSG_SEQ_W-1:0] lookup_seq,
+    output logic      [           GEN_W-1:0] lookup_gen,
+    output logic      [       MSG_LEN_W-2:0] lookup_last_byte,
     // REFUSED COMMANDS
     input  logic                             bad_valid,
     output logic                             bad_ready,
@@ -69,7 +74,7 @@ module ck_inject_msg
   logic       [MSG_SEQ_W-1:0] entry_seq       [ENTRIES];
   logic       [    GEN_W-1:0] entry_gen       [ENTRIES];
   logic       [    TAG_W-1:0] entry_tag       [ENTRIES];
-  logic       [MSG_LEN_W-1:0] entry_length    [ENTRIES];
+  logic       [MSG_LEN_W-2:0] entry_last_byte [ENTRIES];  // length minus one
   logic                       entry_answered  [ENTRIES];
   ck_status_e                 entry_status    [ENTRIES];
   logic                       entry_sent      [ENTRIES];
@@ -140,11 +145,19 @@ module ck_inject_msg
     issue_msg.host        = ck_pair_host(here, sconn[issue_conn].dst);
     issue_msg.imm         = issue_cmd.imm;
     issue_msg.length      = issue_cmd.length;
-    issue_msg.last_idx    = issue_cmd.last_idx;
-    issue_msg.last_beats  = issue_cmd.last_beats;
+    issue_msg.last_idx    = issue_cmd.last_byte[PKT_IDX_W+7:8];
+    issue_msg.last_beats  = BEAT_CNT_W'(issue_cmd.last_byte[7:5]) + 1'b1;
     issue_msg.remote_addr = issue_cmd.remote_addr;
     issue_msg.local_addr  = issue_cmd.local_addr;
   end
+
+  // TRANSFER HEAD LOOKUP
+  logic unused_lookup;
+
+  assign unused_lookup = ^(lookup_entry >> ENTRY_W);
+  assign lookup_seq = entry_seq[entry_t'(lookup_entry)];
+  assign lookup_gen = entry_gen[entry_t'(lookup_entry)];
+  assign lookup_last_byte = entry_last_byte[entry_t'(lookup_entry)];
 
   // CYCLE COUNT
   logic [TIME_W-1:0] now;
@@ -353,7 +366,7 @@ module ck_inject_msg
     entry_cpl.conn   = entry_conn[cpl_idx];
     entry_cpl.seq    = entry_seq[cpl_idx];
     entry_cpl.tag    = entry_tag[cpl_idx];
-    entry_cpl.length = entry_length[cpl_idx];
+    entry_cpl.length = MSG_LEN_W'(entry_last_byte[cpl_idx]) + 1'b1;
     entry_cpl.status = entry_status[cpl_idx];
     if (entry_status[cpl_idx] == ST_OK && entry_read_err[cpl_idx]) entry_cpl.status = ST_READ_ERR;
   end
@@ -479,7 +492,7 @@ module ck_inject_msg
       entry_seq[alloc_idx]    <= conn_seq[issue_conn];
       entry_gen[alloc_idx]    <= sconn[issue_conn].gen;
       entry_tag[alloc_idx]    <= issue_cmd.tag;
-      entry_length[alloc_idx] <= issue_cmd.length;
+      entry_last_byte[alloc_idx] <= issue_cmd.last_byte;
       if (append_live) entry_next[conn_tail[issue_conn]] <= alloc_idx;
     end
   end

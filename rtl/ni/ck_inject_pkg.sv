@@ -10,8 +10,7 @@ package ck_inject_pkg;
   // Command held in a queue, already checked.
   typedef struct packed {
     logic                   rdv;          // sent by rendezvous
-    logic [PKT_IDX_W-1:0]   last_idx;     // index of the last packet
-    logic [BEAT_CNT_W-1:0]  last_beats;   // payload flits of the last packet
+    logic [MSG_LEN_W-2:0]   last_byte;    // length minus one
     logic [IMM_W-1:0]       imm;
     logic [TAG_W-1:0]       tag;
     logic [MSG_LEN_W-1:0]   length;

@@ -5,24 +5,29 @@ module ck_inject_xfer
 #(
     parameter ck_cfg_t CFG = CK_CFG_DEFAULT
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // ISSUE
-    input  logic                                issue_fire,
-    input  ck_msg_t                             issue_msg,
+    input  logic                            issue_fire,
+    input  ck_msg_t                         issue_msg,
     // CTS ACCEPTED
-    input  logic                                cts_valid,
-    input  logic     [              XFER_W-1:0] cts_entry,
-    input  logic     [           TRACKER_W-1:0] cts_tracker,
+    input  logic                            cts_valid,
+    input  logic     [          XFER_W-1:0] cts_entry,
+    input  logic     [       TRACKER_W-1:0] cts_tracker,
+    // MESSAGE TABLE READ
+    output logic     [          XFER_W-1:0] pick_entry,
+    input  logic     [       MSG_SEQ_W-1:0] pick_seq,
+    input  logic     [           GEN_W-1:0] pick_gen,
+    input  logic     [       MSG_LEN_W-2:0] pick_last_byte,
     // CONNECTION RESET
-    input  logic     [CFG.xfer_entries-1:0] stop,         // cut no further DATA
-    output logic     [CFG.xfer_entries-1:0] active,       // cleared or at the head
+    input  logic     [CFG.xfer_entries-1:0] stop,            // cut no further DATA
+    output logic     [CFG.xfer_entries-1:0] active,          // cleared or at the head
     // NEXT DATA PACKET
-    output logic                                data_valid,
-    output ck_xfer_t                            data_head,
-    input  logic                                data_busy,    // head packet's reads under way
-    input  logic                                data_done,    // reads of the head's packet issued
-    output logic                                idle
+    output logic                            data_valid,
+    output ck_xfer_t                        data_head,
+    input  logic                            data_busy,       // head packet's reads under way
+    input  logic                            data_done,       // reads of the head's packet issued
+    output logic                            idle
 );
 
   localparam int unsigned ENTRIES = CFG.xfer_entries;
@@ -35,27 +40,34 @@ module ck_inject_xfer
   end
 
   // TRANSFER TABLE
-  ck_xfer_t table_q    [ENTRIES];
-  entry_t   head_idx;
-  logic     unused_msg;
+  // The entry index is the row itself, and the sequence number, generation and length are read
+  // from the message table, which holds them for as long as the transfer lives.
+  typedef struct packed {
+    logic [TRACKER_W-1:0]   tracker;
+    logic [CONN_W-1:0]      remote_conn;
+    ck_xyz_t                dst;
+    logic [PKT_IDX_W-1:0]   pkt_idx;      // next packet
+    logic [LINE_ADDR_W-1:0] line;         // local line of the next packet
+  } row_t;
 
-  assign unused_msg = ^{issue_msg.host, issue_msg.imm, issue_msg.length, issue_msg.remote_addr};
+  row_t   table_q    [ENTRIES];
+  entry_t head_idx;
+  logic   unused_msg;
 
-  assign head_idx   = entry_t'(data_head.entry);
+  assign unused_msg = ^{issue_msg.host, issue_msg.imm, issue_msg.length, issue_msg.remote_addr,
+      issue_msg.seq, issue_msg.gen, issue_msg.last_idx, issue_msg.last_beats,
+      pick_last_byte[4:0]};
+
+  assign head_idx = entry_t'(data_head.entry);
 
   // Each entry is written by one event at a time: issue finds it free, a CTS finds it waiting,
   // and DATA progress belongs to the head alone.
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (issue_fire && issue_msg.rdv && issue_msg.entry == XFER_W'(e)) begin
-        table_q[e].entry       <= issue_msg.entry;
-        table_q[e].seq         <= issue_msg.seq;
-        table_q[e].gen         <= issue_msg.gen;
         table_q[e].remote_conn <= issue_msg.remote_conn;
         table_q[e].dst         <= issue_msg.dst;
         table_q[e].pkt_idx     <= '0;
-        table_q[e].last_idx    <= issue_msg.last_idx;
-        table_q[e].last_beats  <= issue_msg.last_beats;
         table_q[e].line        <= issue_msg.local_addr;
       end
       if (cts_valid && cts_entry == XFER_W'(e)) table_q[e].tracker <= cts_tracker;
@@ -129,8 +141,21 @@ module ck_inject_xfer
     end
   end
 
+  assign pick_entry = XFER_W'(pick_idx);
+
   always_ff @(posedge clk) begin
-    if (load) data_head <= table_q[pick_idx];
+    if (load) begin
+      data_head.entry       <= XFER_W'(pick_idx);
+      data_head.tracker     <= table_q[pick_idx].tracker;
+      data_head.seq         <= pick_seq;
+      data_head.gen         <= pick_gen;
+      data_head.remote_conn <= table_q[pick_idx].remote_conn;
+      data_head.dst         <= table_q[pick_idx].dst;
+      data_head.pkt_idx     <= table_q[pick_idx].pkt_idx;
+      data_head.last_idx    <= pick_last_byte[PKT_IDX_W+7:8];
+      data_head.last_beats  <= BEAT_CNT_W'(pick_last_byte[7:5]) + 1'b1;
+      data_head.line        <= table_q[pick_idx].line;
+    end
   end
 
   assign data_valid = head_valid && !head_drop;
