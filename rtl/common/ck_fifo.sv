@@ -58,8 +58,11 @@ module ck_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH));
+  // A depth of one less than a power of two fills the count, so there is nothing to check.
+  if ((1 << CNT_W) - 1 > DEPTH) begin : g_count_check
+    a_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH));
+  end
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     out_valid && !out_ready |=> out_valid);

@@ -40,6 +40,9 @@ module ck_inject_cmdq
   if (CFG.cmd_queues != QUEUES) begin : g_cfg_check
     $error("ck_inject_cmdq: the queue id is %0d bits wide", QID_W);
   end
+  if (CFG.cmd_queue_depth < 2) begin : g_depth_check
+    $error("ck_inject_cmdq: a queue needs a head register and at least one FIFO entry");
+  end
 
   // ACCEPTANCE
   logic         [   QUEUES-1:0] head_valid;
@@ -116,26 +119,63 @@ module ck_inject_cmdq
   // QUEUES
   logic [QUEUES-1:0] queue_pop;
 
+  // Each queue keeps its head in a register in front of a FIFO of DEPTH-1 entries, so the head's
+  // fields leave a flop and not the FIFO's read multiplexer. They feed the connection table
+  // lookups of the issue path, which has no time left for that multiplexer.
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue
-    queued_t                 head;
-    logic    [MSG_LEN_W-1:0] last_byte;
-    logic                    unused_last_byte;
+    localparam int unsigned STORE_DEPTH = DEPTH - 1;
+    localparam int unsigned STORE_CNT_W = $clog2(STORE_DEPTH + 1);
+
+    queued_t                   head;
+    logic                      head_full;
+    logic                      head_free;
+    logic                      push;
+    logic                      store_in_valid;
+    logic                      store_in_ready;
+    logic                      store_valid;
+    logic                      store_pop;
+    queued_t                   store_head;
+    logic    [STORE_CNT_W-1:0] store_count;
+    logic    [  MSG_LEN_W-1:0] last_byte;
+    logic                      unused_last_byte;
+    logic                      unused_store_ready;
+
+    assign push           = accept && desc_ok && qid == QID_W'(q);
+    assign head_free      = !head_full || queue_pop[q];
+    assign store_pop      = head_free && store_valid;
+    assign store_in_valid = push && !(head_free && !store_valid);
 
     ck_fifo #(
         .data_t(queued_t),
-        .DEPTH (DEPTH)
+        .DEPTH (STORE_DEPTH)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
         .flush    (1'b0),
-        .in_valid (accept && desc_ok && qid == QID_W'(q)),
-        .in_ready (queue_ready[q]),
+        .in_valid (store_in_valid),
+        .in_ready (store_in_ready),
         .in_data  (cmd),
-        .out_valid(head_valid[q]),
-        .out_ready(queue_pop[q]),
-        .out_data (head),
-        .count    (queue_count[q])
+        .out_valid(store_valid),
+        .out_ready(store_pop),
+        .out_data (store_head),
+        .count    (store_count)
     );
+
+    // HEAD REGISTER
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) head_full <= 1'b0;
+      else if (head_free) head_full <= store_valid || push;
+    end
+
+    always_ff @(posedge clk) begin
+      if (store_pop) head <= store_head;
+      else if (head_free && push) head <= cmd;
+    end
+
+    assign head_valid[q]  = head_full;
+    assign queue_count[q] = CNT_W'(head_full) + CNT_W'(store_count);
+    assign queue_ready[q] = queue_count[q] < CNT_W'(DEPTH);
+    assign unused_store_ready = store_in_ready;
 
     assign last_byte = head.length - 1'b1;
     assign unused_last_byte = last_byte[MSG_LEN_W-1];
@@ -151,6 +191,13 @@ module ck_inject_cmdq
       head_cmd[q].local_addr  = head.local_addr;
       head_cmd[q].conn        = head.conn;
     end
+
+`ifndef SYNTHESIS
+    a_store_room :
+    assert property (@(posedge clk) disable iff (!rst_n) store_in_valid |-> store_in_ready);
+    a_head_order :
+    assert property (@(posedge clk) disable iff (!rst_n) store_valid |-> head_full);
+`endif
   end
 
   ck_fifo #(
