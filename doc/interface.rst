@@ -355,8 +355,12 @@ another input, its second packet if that is bound for an output the head cannot 
 port and VC of every bid are chosen one cycle ahead, from the credits and free outputs of that
 cycle, and registered, so switch allocation runs in the cycle of the bid from registers only. A
 header's choice is made in the cycle in which the header is written, so the header bids in the
-next cycle. Adaptive bids prefer a productive port whose output was free in the cycle of the
-choice, and then the adaptive VC of the input VC's own kind.
+next cycle. An adaptive bid takes a productive port with an adaptive credit that no other such
+port beats on downstream room, then prefers among those a port whose output was free in the cycle
+of the choice, and then the adaptive VC of the input VC's own kind. Downstream room is counted per
+link as the packets sent and not yet credited back, over all VCs, and one port beats another when
+it has at least two packets fewer outstanding. The count is registered, so the rank is one cycle
+older than the credits, and ``out_restart`` clears it.
 
 A bid is offered only while its chosen output VC has a credit, so a grant never fails for lack of
 one. Because the choice uses the credits of the cycle before, a take, ``out_restart`` or

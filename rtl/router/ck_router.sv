@@ -59,6 +59,7 @@ module ck_router
   logic             [NUM_PORTS-1:0]                             out_enable;
   logic             [NUM_PORTS-1:0]                             out_busy_or_off;
   logic             [NUM_PORTS-1:0]                             credit_spent;
+  logic             [NUM_LINKS-1:0][NUM_LINKS-1:0]              out_roomier;
 
   logic             [NUM_PORTS-1:0]                             in_clk_on;
   logic             [NUM_PORTS-1:0]                             in_clk;
@@ -163,6 +164,44 @@ module ck_router
     assign credit_spent[port] = take[port].valid || out_load[port] || out_restart[port];
   end
 
+  // DOWNSTREAM ROOM
+  // Packets sent on each link and not yet credited back, all VCs together, steer the adaptive
+  // port choice. The count only ranks ports, so after a restart it starts again from zero
+  // rather than from the packets still in flight.
+  localparam int unsigned OWED_W = $clog2(CFG.ibuf_credits + 1) + 1;
+  localparam int unsigned ROOM_MARGIN = 2;  // packets, so that equal loads do not flip the rank
+
+  typedef logic [OWED_W-1:0] owed_t;
+
+  owed_t [NUM_LINKS-1:0] owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed        <= '0;
+      out_roomier <= '0;
+    end else begin
+      for (int port = 0; port < NUM_LINKS; port++) begin
+        logic [OWED_W+1:0] returned;
+        logic [OWED_W+1:0] count;
+        returned = '0;
+        for (int vc = 0; vc < NUM_VCS; vc++) returned += (OWED_W + 2)'(out_credit[port][vc]);
+        count = (OWED_W + 2)'(owed[port]) + (OWED_W + 2)'(take[port].valid);
+        if (out_restart[port]) count = '0;
+        else if (out_load[port]) begin
+          for (int vc = 0; vc < NUM_VCS; vc++) count += (OWED_W + 2)'(out_load_count[port][vc]);
+        end
+        count = count > returned ? count - returned : '0;
+        owed[port] <= count > (OWED_W + 2)'(owed_t'('1)) ? '1 : owed_t'(count);
+      end
+      for (int port = 0; port < NUM_LINKS; port++) begin
+        for (int other = 0; other < NUM_LINKS; other++) begin
+          out_roomier[port][other] <= (OWED_W + 1)'(owed[port]) + (OWED_W + 1)'(ROOM_MARGIN)
+              <= (OWED_W + 1)'(owed[other]);
+        end
+      end
+    end
+  end
+
   ck_vcalloc #(
       .CFG(CFG)
   ) u_vcalloc (
@@ -171,6 +210,7 @@ module ck_router
       .bid         (bid),
       .credit_state(credit_state),
       .out_busy    (out_busy_or_off),
+      .out_roomier (out_roomier),
       .credit_spent(credit_spent),
       .grant       (grant),
       .arrive_bid  (arrive_bid),

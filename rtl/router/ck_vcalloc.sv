@@ -9,6 +9,8 @@ module ck_vcalloc
     input ck_bid_t [NUM_PORTS-1:0][NUM_VCS-1:0][1:0] bid,  // per input, 0 head, 1 second
     input ck_credit_state_t [NUM_PORTS-1:0] credit_state,  // per output
     input logic [NUM_PORTS-1:0] out_busy,  // per output, registered
+    // [p][q]: link p has clearly more free downstream credits than link q, registered
+    input logic [NUM_LINKS-1:0][NUM_LINKS-1:0] out_roomier = '0,
     input logic [NUM_PORTS-1:0] credit_spent,  // per output, credit state may drop next cycle
     input ck_grant_t [NUM_PORTS-1:0] grant,  // per input
     input ck_bid_t [NUM_PORTS-1:0] arrive_bid,  // header written this cycle
@@ -44,14 +46,18 @@ module ck_vcalloc
   endfunction
 
   // OUTPUT VC PER BID
-  // Adaptive bids prefer a productive port whose output is not joined, and the adaptive VC of
-  // the same kind as the input VC. The search order alternates with the input VC to spread load.
+  // Adaptive bids take a productive port that no other productive port with a credit beats on
+  // free downstream credits, prefer among those one whose output is not joined, and then the
+  // adaptive VC of the same kind as the input VC. The search order alternates with the input VC
+  // to spread load.
   function automatic ck_vc_req_t choose(
       input ck_route_t route, input ck_vc_t vc,
       input logic [0:0] in_port,  // only the parity orders the search
-      input ck_credit_state_t [NUM_PORTS-1:0] credits, input logic [NUM_PORTS-1:0] busy);
+      input ck_credit_state_t [NUM_PORTS-1:0] credits, input logic [NUM_PORTS-1:0] busy,
+      input logic [NUM_LINKS-1:0][NUM_LINKS-1:0] beaten_by);
     ck_credit_state_t                 dor_state;
-    logic             [NUM_LINKS-1:0] adapt_ok;
+    logic             [NUM_LINKS-1:0] adapt_credit;
+    logic             [NUM_LINKS-1:0] adapt_ok;  // with a credit and not beaten on room
     logic             [NUM_LINKS-1:0] adapt_idle;
     logic                             need_two;
     logic                             adaptive;
@@ -65,8 +71,12 @@ module ck_vcalloc
     adaptive  = !route.eject && route.adapt_ports != '0;
 
     for (int port = 0; port < NUM_LINKS; port++) begin
-      adapt_ok[port] = route.adapt_ports[port] && (credits[port].avail[ck_vc(route.cls, KIND_A0)] ||
-                                                   credits[port].avail[ck_vc(route.cls, KIND_A1)]);
+      adapt_credit[port] = route.adapt_ports[port]
+          && (credits[port].avail[ck_vc(route.cls, KIND_A0)]
+              || credits[port].avail[ck_vc(route.cls, KIND_A1)]);
+    end
+    for (int port = 0; port < NUM_LINKS; port++) begin
+      adapt_ok[port]   = adapt_credit[port] && (adapt_credit & beaten_by[port]) == '0;
       adapt_idle[port] = adapt_ok[port] && !busy[port];
     end
     adapt_port = pick_port(adapt_idle != '0 ? adapt_idle : adapt_ok, vc[0] ^ in_port[0]);
@@ -96,6 +106,17 @@ module ck_vcalloc
     return choice;
   endfunction
 
+  // [p][q]: link q has clearly more free downstream credits than link p
+  logic [NUM_LINKS-1:0][NUM_LINKS-1:0] out_beaten_by;
+
+  always_comb begin
+    for (int port = 0; port < NUM_LINKS; port++) begin
+      for (int other = 0; other < NUM_LINKS; other++) begin
+        out_beaten_by[port][other] = out_roomier[other][port];
+      end
+    end
+  end
+
   // CHOICES FOR THE NEXT CYCLE
   // Each request is made one cycle ahead for the bid that will stand in its place, from this
   // cycle's credits, and registered, so switch allocation starts from flops. The input buffer
@@ -111,7 +132,7 @@ module ck_vcalloc
   always_comb begin
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
       choice_arrive[in_port] = choose(arrive_bid[in_port].route, arrive_vc[in_port], 1'(in_port),
-                                      credit_state, out_busy);
+                                      credit_state, out_busy, out_beaten_by);
       choice_arrive[in_port].valid &= arrive_bid[in_port].valid;
       choice_arrive[in_port].len = arrive_bid[in_port].len;
       for (int vc = 0; vc < NUM_VCS; vc++) begin
@@ -119,7 +140,8 @@ module ck_vcalloc
         logic take_second;
         for (int slot = 0; slot < 2; slot++) begin
           choice_now[in_port][vc][slot] = choose(bid[in_port][vc][slot].route, ck_vc_t'(vc),
-                                                 1'(in_port), credit_state, out_busy);
+                                                 1'(in_port), credit_state, out_busy,
+                                                 out_beaten_by);
           choice_now[in_port][vc][slot].valid &= bid[in_port][vc][slot].valid;
           choice_now[in_port][vc][slot].len = bid[in_port][vc][slot].len;
         end
