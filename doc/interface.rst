@@ -383,21 +383,29 @@ heads round robin.
 
 Outputs are also reserved ahead so that packets follow each other without idle cycles. An output
 whose current packet has at most four flits left to read may be held for its next packet by an idle
-input or by an input with at most four flits left, and a free output that no idle input asks for
-may be held by an input with at most two flits left. Flits left are counted down by one in every
-cycle after the grant, whether a flit is read or not, so under back-pressure an input or output can
-count as near its tail early. Idle inputs win over busy ones and old heads over both. A hold takes
-its credit at once and turns into a grant in the cycle in which both its input and its output are
-free or read their tails, so when the two tails are read in the same cycle the next header follows
-without a gap. Old heads hold in the same way and keep their priority. An input that holds an
-output makes no other bid until the hold turns into a grant. Its second packets therefore wait
-while the input holds its head's output, for example when the packet ahead at that output cannot
-leave because its downstream is not ready.
+input or by an input with at most four flits left, and a free output may be held by an input with
+at most two flits left. A busy input's bid counts only for an output that no idle input asked for
+in the cycle before, and old heads win over every other bid. Flits left are counted down by one in
+every cycle after the grant, whether a flit is read or not, so under back-pressure an input or
+output can count as near its tail early. A hold takes its credit at once and turns into a grant in
+the cycle in which both its input and its output are free or read their tails, so when the two
+tails are read in the same cycle the next header follows without a gap. Old heads hold in the same
+way and keep their priority.
+
+An input that holds an output makes no other bid until the hold turns into a grant, except while
+the held output is late, that is, while its packet still has flits to read after its count has
+reached zero (for example because its downstream is not ready). While the input is free and the
+held output late, the other VCs of the input bid round robin for free outputs, and so does the
+second packet of the holding VC when the hold is for its head. Such a bid is granted at once. The
+hold gives way to it in the cycle in which it wins and in the cycle after any grant to the holding
+VC, so once the held output frees, the hold is put back by at most one packet.
 
 Starvation bound. With outputs always ready and packets arriving without gaps, a head that keeps
 its credit is granted within 2,221 cycles of starting to wait (511 cycles to become old, then at
 most ten old heads per input, each granted within nine openings of its output 18 cycles apart plus
-nine cycles from hold to grant). The order of grants between inputs is otherwise free.
+nine cycles from hold to grant). A packet whose flits arrive without gaps at a ready output is
+never late, so the late-output rule leaves the bound unchanged. The order of grants between inputs
+is otherwise free.
 
 Input timing. ``in_free_valid`` of an input pulses in the cycle after the input reads a packet's
 tail, at most once per cycle, and the freed space can take a header presented in the cycle of the

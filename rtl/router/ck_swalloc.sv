@@ -59,10 +59,14 @@ module ck_swalloc
   logic      [NUM_PORTS-1:0] out_soon;  // frees shortly, may be held now
   logic      [NUM_PORTS-1:0] out_now;  // free, or its tail read this cycle
   logic      [NUM_PORTS-1:0] out_was_enabled;
+  logic      [NUM_PORTS-1:0] out_late;  // joined input past its flit count
+  logic      [NUM_PORTS-1:0] hold_late;  // per input, free and holding a late output
+  logic      [NUM_PORTS-1:0] hold_vc_fresh;  // hold VC granted last cycle, not yet off its list
 
   always_comb begin
     out_freeing = '0;
     out_near    = '0;
+    out_late    = '0;
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
       in_free[in_port] = !in_joined[in_port];
       in_now[in_port]  = !in_joined[in_port] || in_last[in_port];
@@ -72,6 +76,11 @@ module ck_swalloc
       if (in_joined[in_port] && in_remaining[in_port] <= OUT_NEAR_FLITS) begin
         out_near[in_output[in_port]] = 1'b1;
       end
+      if (in_joined[in_port] && in_remaining[in_port] == '0) out_late[in_output[in_port]] = 1'b1;
+    end
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      hold_late[in_port] = hold_valid[in_port] && !in_joined[in_port]
+          && out_late[hold[in_port].out_port];
     end
     out_open = ~out_joined & ~out_held;
     out_soon = out_joined & out_near & ~out_held;
@@ -81,7 +90,9 @@ module ck_swalloc
   // BIDS PER VC
   // A VC bids with its head, or with its second packet while the head is blocked on an output
   // that is not open and the second is bound for a port the head could never take. Bids for
-  // open outputs come first, and a VC with none may bid for an output that frees soon.
+  // open outputs come first, and a VC with none may bid for an output that frees soon. The VC
+  // of a hold offers neither its head nor, when the hold is for its second packet, its second,
+  // because the hold's grant names the packet by its place in the list.
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_bid;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_soon_bid;
   logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_second;
@@ -101,10 +112,13 @@ module ck_swalloc
         logic       head_soon;
         logic       second_soon;
         logic       use_head;
+        logic       hold_here;
         head_req = req[in_port][vc][0];
         second_req = req[in_port][vc][1];
-        head_ok = head_req.valid && out_open[head_req.out_port];
+        hold_here = hold_valid[in_port] && hold[in_port].in_vc == ck_vc_t'(vc);
+        head_ok = head_req.valid && out_open[head_req.out_port] && !hold_here;
         second_ok  = second_req.valid && head_req.valid && !out_open[head_req.out_port]
+                  && !(hold_here && hold[in_port].second)
                   && !head_ports[in_port][vc][second_req.out_port]
                   && out_was_enabled[second_req.out_port]
                   && out_open[second_req.out_port];
@@ -167,7 +181,9 @@ module ck_swalloc
   // A free input offers its chosen old head if that one can bid, else a round-robin pick. A
   // busy input offers its chosen old head, or a round-robin pick when its tail is near, and a
   // busy input that wins an output holds it. Once such a hold has cost the chosen old head an
-  // open output, the input makes no more of them until that head is granted.
+  // open output, the input makes no more of them until that head is granted. A free input whose
+  // hold waits on a late packet offers a round-robin pick for an open output. The pick is
+  // granted at once if it wins, and the hold waits for it.
   logic [NUM_PORTS-1:0] in_pick_old;
   ck_vc_t [NUM_PORTS-1:0] in_pick_vc;
   logic [NUM_PORTS-1:0] in_rr_used;
@@ -231,6 +247,9 @@ module ck_swalloc
           in_soon_used[in_port] = 1'b1;
           in_pick_vc[in_port]   = ck_vc_t'(soon_index);
         end
+      end else if (hold_late[in_port] && !old_bid[in_port] && rr_valid) begin
+        in_rr_used[in_port] = 1'b1;
+        in_pick_vc[in_port] = ck_vc_t'(rr_index);
       end
     end
 
@@ -257,7 +276,8 @@ module ck_swalloc
 
   // OUTPUT STAGE
   // Old picks win over the rest through two round-robin arbiters per output. A near input's
-  // pick counts only when no free input asks for the output.
+  // pick counts only when no free input asked for the output in the cycle before. The registered
+  // test keeps the reduction over free picks off the arbitration path.
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_req;  // [output][input]
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_old;
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_win;  // [output][input], one-hot
@@ -267,6 +287,7 @@ module ck_swalloc
 
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_req_free;
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_req_near;
+  logic  [NUM_PORTS-1:0]                out_free_asked;  // a free input picked it last cycle
 
   always_comb begin
     out_req_free = '0;
@@ -284,11 +305,21 @@ module ck_swalloc
     end
     for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
       out_req[out_port] = out_req_free[out_port]
-          | (out_req_free[out_port] == '0 ? out_req_near[out_port] : '0);
+          | (out_free_asked[out_port] ? '0 : out_req_near[out_port]);
     end
   end
 
   assign out_taken = out_win_valid & out_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_free_asked <= '0;
+    end else begin
+      for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
+        out_free_asked[out_port] <= out_req_free[out_port] != '0;
+      end
+    end
+  end
 
   for (genvar out_port = 0; out_port < NUM_PORTS; out_port++) begin : g_output
     ck_age_arb #(
@@ -320,14 +351,11 @@ module ck_swalloc
     hold_next       = hold;
     hold_flits_next = hold_flits;
     in_won          = '0;
-    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
-      hold_out_free[in_port] = !out_joined[hold[in_port].out_port]
-          || out_freeing[hold[in_port].out_port];
-    end
-    hold_grant = hold_valid & in_now & hold_out_free;
-
     // An input asks one output, so at most one output picks it. Its grant fields are its own
-    // pick, or its hold, and only the valid bit and the port wait for the output stage.
+    // pick, or its hold, and only the valid bit and the port wait for the output stage. A hold
+    // gives way in the cycle in which its input picks, which is known before the output stage,
+    // and in the cycle after a grant to its own VC, because the input buffer takes that packet
+    // off the list only then.
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
       ck_grant_t chosen;
       logic      won_now;
@@ -347,7 +375,11 @@ module ck_swalloc
       chosen.in_vc = in_pick_vc[in_port];
       chosen.second = pick_second[in_port];
       chosen.out_vc = pick_req[in_port].out_vc;
-      if (hold_valid[in_port]) begin
+      hold_out_free[in_port] = !out_joined[hold[in_port].out_port]
+          || out_freeing[hold[in_port].out_port];
+      hold_grant[in_port] = hold_valid[in_port] && in_now[in_port] && hold_out_free[in_port]
+          && !in_rr_used[in_port] && !hold_vc_fresh[in_port];
+      if (hold_valid[in_port] && !in_rr_used[in_port]) begin
         grant[in_port]       = hold[in_port];
         grant[in_port].valid = hold_grant[in_port];
       end else begin
@@ -388,8 +420,13 @@ module ck_swalloc
       chosen_blocked  <= '0;
       chosen_vc       <= '0;
       out_was_enabled <= '0;
+      hold_vc_fresh   <= '0;
     end else begin
       out_was_enabled <= out_enable;
+      for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+        hold_vc_fresh[in_port] <= grant[in_port].valid && hold_valid[in_port]
+            && grant[in_port].in_vc == hold[in_port].in_vc;
+      end
       hold <= hold_next;
       hold_flits <= hold_flits_next;
       for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
