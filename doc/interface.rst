@@ -359,8 +359,9 @@ next cycle. An adaptive bid takes a productive port with an adaptive credit that
 port beats on downstream room, then prefers among those a port whose output was free in the cycle
 of the choice, and then the adaptive VC of the input VC's own kind. Downstream room is counted per
 link as the packets sent and not yet credited back, over all VCs, and one port beats another when
-it has at least two packets fewer outstanding. The count is registered, so the rank is one cycle
-older than the credits, and ``out_restart`` clears it.
+it has at least two packets fewer outstanding. The count and the rank are both registered, so the
+rank lags the credit state by two cycles. ``out_restart`` clears the count and ``out_load`` adds
+the load counts to it.
 
 A bid is offered only while its chosen output VC has a credit, so a grant never fails for lack of
 one. Because the choice uses the credits of the cycle before, a take, ``out_restart`` or
