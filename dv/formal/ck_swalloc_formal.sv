@@ -90,7 +90,7 @@ module ck_swalloc_formal
         if (grant[in_port].valid) begin
           joined[in_port]        <= 1'b1;
           joined_output[in_port] <= grant[in_port].out_port;
-          left[in_port]          <= held[in_port] ? held_len[in_port]
+          left[in_port]          <= u_swalloc.hold_grant[in_port] ? held_len[in_port]
               : req[in_port][grant[in_port].in_vc][grant[in_port].second].len;
         end else begin
           if (in_last[in_port]) joined[in_port] <= 1'b0;
@@ -131,7 +131,7 @@ module ck_swalloc_formal
         grants[out_port] <= grants[out_port] + TOTAL_W'($countones(grant_to[out_port]));
       end
       for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
-        if (grant[in_port].valid) held[in_port] <= 1'b0;
+        if (u_swalloc.hold_grant[in_port]) held[in_port] <= 1'b0;
         else if (u_swalloc.hold_start[in_port]) begin
           held[in_port]     <= 1'b1;
           held_len[in_port] <= req[in_port][u_swalloc.in_pick_vc[in_port]][
