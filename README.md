@@ -54,7 +54,9 @@ active-low reset.
   per-VC packet credits, reservations and a shared pool. VC requests, including the adaptive
   port choice and the credit check, are registered a cycle ahead of switch allocation, and a
   grant reaches the input buffer's lists a cycle later, so switch allocation sees only
-  registered inputs.
+  registered inputs. Adaptive packets prefer the productive port whose link has fewer packets
+  outstanding downstream, and the other VCs of an input may bid while the output it holds waits
+  for a late flit.
 - Network interface: four command queues, send connections with windows, generations and 16-bit
   sequence numbers; eager messages on the ordered class; rendezvous above `EAGER_MAX` in adaptive
   mode (RTS on the ordered class, CTS on the adaptive response class, DATA on the adaptive VCs
@@ -63,7 +65,8 @@ active-low reset.
   per-connection lists, DATA placed at base plus offset in any order, AXI4 writes with WSTRB,
   completions and ACKs released in sequence per connection, NACK on a full tracker, response
   space reserved for every request credit so that responses always sink, sequence-gap detection
-  and message timeouts at both ends.
+  and message timeouts at both ends. A receive connection reset closes the connection's incomplete
+  entries, which take no more DATA and are freed without a completion once their writes are back.
 - APB registers for configuration, connection tables, power idle count and state, error,
   power and performance counters and one interrupt, with the C header `sw/ck_icn_regs.h`.
 
@@ -112,7 +115,7 @@ timing processes take gcc too long to optimize.
 |---|---|---|---|
 | header through the router at zero load | at most 4 cycles | 4 cycles | `router_latency` |
 | command to first flit on a torus link, memory at minimum latency | at most 14 cycles | 10 cycles | `top_latency` |
-| single router, uniform random maximum packets, lowest output | 85 % on every run | 88.0 % to 91.1 % over eight seeds, 20,000-cycle window | `router_throughput`, `router_throughput_2` to `_8` |
+| single router, uniform random maximum packets, lowest output | 85 % on every run | 86.9 % to 90.4 % over eight seeds, 20,000-cycle window | `router_throughput`, `router_throughput_2` to `_8` |
 | AXI read data channel busy, injection at full load | 95 % | 100 % eager, 100 % with rendezvous | `inject_unit_throughput`, `inject_unit_rdv_throughput` |
 | AXI write channel busy, both host outputs loaded | 95 % | 99.8 % | `eject_unit_throughput` |
 | link words other than headers and payload, both directions at full rate | none needed | 0.00 %, no replay-buffer stall | `link_unit_full_rate` |
@@ -120,9 +123,9 @@ timing processes take gcc too long to optimize.
 | command to first flit after every link and host port was in low power | none set | 73 cycles | `top_idle_resume` |
 | rumur models of link retry, credits and low power | no error | no error in six runs (0.96 M to 7.1 M states) | `make model` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
-| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.2 % over 190,000 cycles before the allocation change, no loss, duplication or deadlock; over 17,000 cycles 48.0 % before it and 47.7 % after it (ordered-only 31.4 % and 32.9 %) | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
+| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.2 % over 190,000 cycles on an earlier design (before the allocation split), no loss, duplication or deadlock; over 17,000 cycles 48.4 % with the current allocation rules (47.7 % before them), ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % before the allocation change (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed) | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -709 ps on the design before the allocation change (722,901 cells, 153,185 um2); +108 ps for `ck_router` alone after it | `make synth`; the stock flow's synthesis of `ck_router` (not a make target) |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -11.7 ps (380 endpoints, all in `ck_inject`; 703,288 cells, 151,505 um2) on the design with the allocation split, before the changes listed under Known issues | `make synth` |
 | idle power over power under load | at most 10 % | 41.8 % (21.05 mW load, 8.81 mW idle), netlist of the design before the link clock change with activity of the design after it | `make power` |
 | idle power of the standard cells alone over power under load | none set | 26.5 % (5.59 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 27.2 % (5.71 mW), same run | `make power` |
@@ -178,6 +181,7 @@ testbenches and run there in Verilator.
 | `ck_ibuf.flits` | each packet's flits leave together, in order and once | smtbmc yices | bounded, 9 | pass |
 | `ck_swalloc.prove` | at most one grant per output, grants only to a free or freeing input and output, every grant has taken its credit | smtbmc yices | k-induction, 4 | pass |
 | `ck_vcalloc.bmc` | escape entry only when the downstream escape VC is empty, continuing on escape needs a credit, class kept, escape packets stay on escape | smtbmc bitwuzla | bounded, 12 | pass |
+| `ck_swalloc_bound.prove` | two inputs with two VCs asking for two outputs, packets of one or two flits, heads old after 3 cycles: every waiting head is granted within 31 cycles of starting to wait or of last losing its credit | abc pdr | unbounded | pass |
 | `ck_escape_ring.prove` | two-node ring of two credit units: the ring never holds more than its capacity less one packet, and credit counts match the packets downstream | smtbmc bitwuzla | k-induction, 8 | pass |
 | `esc_enter` | planted fault M06 is equivalent (`ck_route` with `ck_vcalloc`, its only reader) | abc pdr | unbounded | pass |
 | `nak_reset` | planted fault M21 is equivalent (`ck_link_rx`) | smtbmc | k-induction | pass |
@@ -187,21 +191,27 @@ up (no training, low power or partner reset). The eject proof has 4 tracker entr
 connections and one-flit eager messages on H0. The input buffer proofs use 13 slots and check
 order on one symbolic VC. The switch allocator proof has four requesting inputs with two VCs each.
 
+The starvation bound proof drives `ck_swalloc` with heads that keep their output until granted,
+outputs that are always enabled and tails read without gaps, and models the VC allocator's rule
+that a head becomes old after a threshold (3 here, 511 in the design). The specification's
+derivation of the bound gives 31 cycles at this size and 2,221 at full size. A cover task reaches
+a wait of 13 cycles, and a bound of 14 was also proved by hand with the same engine, so the
+derivation is conservative. The full-size bound is checked in simulation only, by
+`a_sva_starvation_bound` in the router benches (`sva_router_throughput`, `sva_router_latency`).
+
 ## Known issues
 
-- Timing is not met on the last full synthesis. `make synth` gave -1,428 ps, -725 ps and -709 ps
-  in earlier runs, and -709 ps again on the design as it stood before the allocation change (path
-  from an output unit's credit state through the VC allocator's credit check, about 800 ps,
-  switch allocation, about 1,500 ps, and the input buffer's bid update, about 1,000 ps; 1,031 ps
-  of it is 21 buffers in fanout-10 chains). The VC requests are now registered with their credit
-  check and the grant reaches the input lists a cycle later. A synthesis of `ck_router` alone with
-  the stock flow gave +108 ps after that change, with the worst path from the VC allocator's
-  registered grant to the stall event output. No full `make synth` of the changed design has run,
-  because a run takes about 85 CPU minutes. `ck_swalloc` was not simplified and the high-fanout
-  selects are not yet driven from replicated registers. The earlier figure of +615 ps for
-  `ck_router` alone came from another netlist: the `ck_router` module cut from the block's own
-  netlist and timed with the same constraints gives -709 ps on the same path, so no constraint
-  was at fault.
+- Timing is not met on the last full synthesis, by -11.7 ps. `make synth` of the design with the
+  split allocation pipeline (before the command queue, input buffer, crossbar and allocator changes
+  listed below) fails only in `ck_inject`, from a command queue's read pointer through the FIFO's
+  read multiplexer, the connection table lookups of the window check and of the issued command
+  (about 880 ps of it in two chains of nine buffers), to the message FIFO of the fetch unit. Every
+  other unit has positive slack (`ck_obuf` +428 ps is the next). The command queues now keep their
+  heads in registers in front of their FIFOs, which takes the read multiplexer, about 390 ps, off
+  that path. The input buffer's bank select and RAM address are driven from replicated registers.
+  No full synthesis of these changes had finished when this was written. The crossbar selects and
+  the credit state of the output units are not replicated, because their paths have over 400 ps
+  of slack. `ck_swalloc` keeps its joins, holds and second-packet bids.
 - Idle power is 41.8 % of loaded power against the 10 % target. The figure is `make power` on the
   netlist of the design before the link clock change, with activity simulated on the design
   after it, so it mixes two designs. In that netlist Yosys had re-encoded the link's power state,
@@ -259,21 +269,10 @@ order on one symbolic VC. The switch allocator proof has four requesting inputs 
   The 1.4 % loss of `make torus` is of the same size as this drift between windows.
 - The torus testbench numbers messages at acceptance, the specification at issue. The two agree
   because no torus test resets a connection with commands still queued.
-- In the torus testbench's hierarchical build, random initial values can raise a gated clock
-  before the first reset reaches the flops, so the testbench switches the design's assertions on
-  only after eight cycles of reset.
-- `router_second_bid` fails and is listed as a known failure. It expects the second packet of a VC
-  to leave while its head waits on an output that its own input holds. The Router section says
-  that an input holding an output makes no other bid until the hold becomes a grant. A rule that
-  lets the other VCs of such an input bid was tried on `ck_router` alone. It passed the router
-  tests, lowered the worst seed of `router_throughput` to 85.0 % and was not run at the top
-  level, so it is not in the design. The stall probes put the hold rule's cost under 1 % of cycles.
 - Because VC requests are formed from the previous cycle's credits, a bid for an output waits one
   more cycle after a packet is taken there, and a returned credit can be used two cycles later.
 - Demand that arrives after a side has committed to low power still costs up to about 630 cycles,
   set by the PHY's 256-cycle entry limit.
-- `eject_unit_rdv_drop` fails in a build with Verilator line coverage and passes without it, so
-  the eject unit bench is built with user coverage only. The cause is not known.
 - Planted test faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): every row
   is killed except M06 and M21, which are proved equivalent, so no row is waived. M06 (a constant in
   `ck_route`) is proved with `ck_vcalloc`, its only reader, for every bid and arriving header of a
@@ -286,14 +285,13 @@ order on one symbolic VC. The switch allocator proof has four requesting inputs 
   the same cycle.
 - Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker entry
   is not detected.
-- Formal gaps. The starvation bound of the allocators (2,221 cycles) is far beyond a bounded
-  depth and no inductive argument was found, so only grant exclusivity and credit accounting are
-  proved for them. The input buffer proofs are bounded at 8 and 9 steps, because the ninth step
+- Formal gaps. The starvation bound is proved only at a small size, with heads on fixed outputs,
+  outputs always enabled and tails read without gaps (see Formal proofs). At full size it rests on
+  the specification's derivation and on the router benches' assertion. A variant with tails read
+  late did not finish in 40 minutes, and the VC allocator's age rule is modelled in that harness,
+  not proved against `ck_vcalloc`. The input buffer proofs are bounded at 8 and 9 steps, because the ninth step
   of the slot proof did not finish in several minutes. Link recovery after an ACK timeout, a
   repeated NAK or a keepalive is not covered, because those timers run 128 to 256 cycles.
-- Connection reset in `ck_eject`, found by reading the RTL and not tested: the specification frees
-  entries still incomplete at the reset without a completion or ACK, but an entry whose write
-  responses return after the reset is released with its completion and ACK.
 - `make pnr` passes for `ck_pwr` only. `ck_link` and `ck_ibuf` fail hold at both corners, because
   the clock of their SRAM passes two clock gates in series (the unit's gate and the macro's own)
   and arrives 565 ps (WC) after the edge that the 50 ps minimum input delay refers to. Hold repair
@@ -307,11 +305,15 @@ order on one symbolic VC. The switch allocator proof has four requesting inputs 
 - The cover points, the torus stall probes and `top_power_gates` read internal signal and instance
   names, so a renamed signal breaks those testbench builds. The torus benches are not built with
   coverage.
-- The gated counter and connection-table registers of `ck_csr` get no clock edge during reset
-  unless a write or an event opens their gate. Their reset is asynchronous, but in simulation a
-  reset that is low from time zero has no edge, so those flops start from random values until
-  first written. The configuration and event registers open their gates during reset for this
-  reason.
+- The configuration and event registers of `ck_csr` open their clock gates during reset, which
+  exists only for simulation. Every bench now drives reset high and then low, but at the top level
+  the register block takes its reset from the reset synchronizer, and where Verilator starts that
+  synchronizer's chain at zero its output has no falling edge, so a gated flop would keep its random
+  initial value. Taking the gate opening out failed `top_node_reset` and `top_first_conn_reset` on
+  two of six random initial states, so it stays. The counter and connection-table registers do not
+  open their gates during reset. `csr_first_cycle` reads each of them in the first cycle after a
+  reset with an edge and finds its reset value, and `top_first_cycle_regs` does so at the top level
+  for one initial state only.
 - `.ci/run` on a clean clone with an empty HOME on 8 cores, which other builds shared for its
   first half, took 37 minutes against the aim of thirty (254 passed, 10 failed, every planted
   fault killed or proved). Every failure came from two faults: the three 4 x 4 x 2 torus rows,
