@@ -185,10 +185,7 @@ run of every row of ``dv/*/tests.list`` except the torus rows (183 runs).
   which ``link_lp_entry_credit`` hits.
 
 The torus benches are built hierarchically and without coverage, because one such build with
-coverage ran for over 16 minutes on two cores without finishing. The eject unit bench keeps the
-cover points but has no line coverage: ``eject_unit_rdv_drop`` fails in a build with line
-coverage (a wrong completion in cycle 349) and passes without it, with or without the cover
-points. The cause is not known.
+coverage ran for over 16 minutes on two cores without finishing.
 
 CI time
 ~~~~~~~
