@@ -63,7 +63,10 @@ up to which a block is laid out whole, so it is laid out unit by unit. Every run
 the same ``syn/pnr.mk`` and the same ``syn/constraints.sdc`` as ``make synth``, with only the top
 module changed. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
 timed in every step after placement. SRAM macros are placed with a 2 um halo. A run takes two
-cores unless ``NUM_CORES`` says otherwise.
+cores unless ``NUM_CORES`` says otherwise, and ``CORE_UTIL`` (40 % by default) sets the core
+utilisation, which a unit with many pins needs lowered so that its pins fit around the core.
+``HOLD_MARGIN=-1000`` leaves hold unrepaired, so that a run whose hold repair would stop at the
+flow's buffer limit still ends, and the report then fails on hold.
 
 ``syn/pnr_report.tcl`` loads the final database with its extracted parasitics and prints the
 cells, area, utilisation and the worst setup and hold slack at each corner. The target fails if
@@ -76,57 +79,83 @@ The units are the ones a chip team would harden alone: the link, the input and o
 the two allocators, the crossbar, the interface units, the registers and the power manager.
 ``ck_router`` and ``ck_icn`` are not laid out whole. We start with the small units and those
 that repeat (eight input units, eight output units, six links), because one run of each covers
-most of the block's area and a run of about 30,000 cells takes an hour here. ``ck_csr``,
-``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are past 40,000 cells each and would have to be
-laid out at reduced sizes.
+most of the block's area. ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are past
+40,000 cells each and would have to be laid out at reduced sizes.
+
+Unit inputs
+~~~~~~~~~~~
+
+Inside ``ck_icn`` most inputs of a unit come from flops of another unit (or from the reset
+synchronizer), and the block's clock tree clocks those flops at about the same insertion delay
+as the unit's own. A unit laid out alone has no such neighbour, and its clock tree puts its own
+flops 150 ps to 600 ps (WC) after the ideal edge at its clock port. Timed from that ideal edge,
+the 50 ps minimum input delay would ask the flow to delay every input by the whole insertion,
+which it cannot do within its hold buffer limit (20 % of the cells) and which the unit never sees
+inside the block.
+
+``syn/constraints.sdc`` therefore times the unit's inputs from the clock pin of one of its flops
+(``-reference_pin``), at each corner, with the same 700 ps maximum and 50 ps minimum delays. The
+flop is the first by name among the flops nearest the clock port (behind the fewest clock gates).
+The maximum delay counts from the same pin, so setup on inputs is checked at least as strictly as
+before. The inputs that are ports of ``ck_icn`` (``phy_rx``, ``apb_req``, ``cmd_req``,
+``axi_rsp`` and ``cpl_rsp``) and every input of ``ck_icn`` itself keep the ideal edge, and so do
+all outputs.
 
 We note some limits of the unit runs:
 
 - A unit's ports stand for wires to its neighbours, so the block's own input and output delays
-  (700 ps maximum, 50 ps minimum) are applied to them. A path that crosses two units in one cycle
-  is therefore timed in neither run. The synthesis of the whole block times such paths before
-  placement.
-- The minimum input delay is taken from an ideal clock edge, while the unit's own flops and
-  macros sit behind its clock tree and clock gates. The flow adds hold buffers on inputs that
-  reach a flop through little logic. Where an input reaches an SRAM macro behind two clock gates
-  in series (the unit's gate and the macro's own), the clock arrives about 565 ps (WC) and 290 ps
-  (BC) after the edge in ``ck_link``, and the hold slack of about -540 ps (WC) and -300 ps (BC)
-  on about 2,000 endpoints (the macro's data inputs and many asynchronous reset pins) is more
-  than the flow's hold repair can add buffers for. Such a unit
-  is run with ``HOLD_MARGIN=-1000``, which leaves hold unrepaired, so that the rest of the run
-  can still be read. The report then fails on hold.
-- The results below were measured on the RTL of the day, while the router and interface units
-  were being reworked for timing.
+  are applied to them. A path that crosses two units in one cycle is therefore timed in neither
+  run. The synthesis of the whole block times such paths before placement.
+- The reference flop stands for every launching flop in the other units. Skew between that flop
+  and the rest of the unit's flops is repaired by the flow like any other hold violation.
+- An SRAM macro's clock passes the macro's own clock gate, and in ``ck_link`` also the unit's
+  gate. It therefore arrives later than the unit's flops, and the flow adds hold buffers on the
+  macro's data, address and enable pins. A wrapper that gates the free-running clock once, with
+  the unit's enable and the access combined, would remove that delay.
 
 Results
 ~~~~~~~
 
-Three units were run, two at a time on two cores each, on a machine shared with other jobs.
-Cells are counted after layout (after clock tree synthesis for a run that stopped earlier),
-without fill, tap and decap cells. Slack is in picoseconds, from the extracted layout, or from
-placement parasitics after clock tree synthesis where the run stopped before routing.
+The runs below use the constraints above. They ran two at a time on two cores each, on a
+machine that other jobs loaded to about three times its eight cores. Cells are counted without
+fill, tap and decap cells, with hold buffers, and the area includes the macros. Slack is in
+picoseconds, from the extracted layout, or from global-route parasitics where detailed routing
+had not ended.
 
-==========  =======  =========  ====  =========  ========  =========  ========  ============================  ======
-unit        cells    area um2   util  setup WC   hold WC   setup BC   hold BC   routing                       time
-==========  =======  =========  ====  =========  ========  =========  ========  ============================  ======
-ck_pwr        1,871      225.3  48 %      691.3      30.5     1037.1       0.2  routed, 0 DRC violations      36 min
-ck_link      13,861      3,759  42 %      636.4    -546.1     1180.2    -304.3  global route congested        55 min
-ck_ibuf      16,657      7,713  41 %      286.7    -319.3      825.2    -204.8  stopped during global route   60 min
-==========  =======  =========  ====  =========  ========  =========  ========  ============================  ======
+==========  =======  =========  ======  ========  =======  ========  =======  ====================  ==========
+unit        cells    area um2   util    setup WC  hold WC  setup BC  hold BC  routing               result
+==========  =======  =========  ======  ========  =======  ========  =======  ====================  ==========
+ck_obuf       9,905    1,314.9  45.5 %     386.4     11.3    1081.7      2.9  routed, 0 DRC         pass
+ck_ibuf      18,215    7,772.8  36.4 %      44.1     20.1     663.9      5.4  global route only     not ended
+ck_pwr       PWRCELLS  PWRAREA  PWRUTIL  PWRSWC   PWRHWC   PWRSBC   PWRHBC   PWRROUTE              PWRRES
+==========  =======  =========  ======  ========  =======  ========  =======  ====================  ==========
 
-- ``ck_pwr`` passes every check of ``syn/pnr_report.tcl``. The flow added 225 hold buffers on its
-  inputs.
-- ``ck_link`` (one 64 x 256 macro) and ``ck_ibuf`` (two 256 x 256 macros) were run with
-  ``HOLD_MARGIN=-1000`` after the first ``ck_link`` run stopped in clock tree synthesis when the
-  hold repair reached its buffer limit (3,000 buffers, -478 ps left). Their setup slack is
-  positive at both corners after clock tree synthesis. Global routing of ``ck_link`` ended with
-  531 overflows in a few local spots (12 horizontal, 10 vertical at most) at 19 % average usage,
-  so its placement density or the spacing of its pins must be lowered before it can be routed.
-  The ``ck_ibuf`` run was stopped in global routing because it could not end before the results
-  were due.
-- ``ck_obuf``, ``ck_xbar`` and ``ck_swalloc`` (about 7,900, 18,100 and 26,900 cells) have not
-  been laid out for lack of time. ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` have
-  not been laid out at reduced sizes.
+The commands were:
+
+=========  ============================================================
+unit       command
+=========  ============================================================
+ck_obuf    ``make pnr UNIT=ck_obuf NUM_CORES=2``
+ck_ibuf    ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``
+ck_pwr     ``make pnr UNIT=ck_pwr NUM_CORES=2``
+ck_xbar    ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=25``
+=========  ============================================================
+
+- ``ck_obuf`` passes every check of ``syn/pnr_report.tcl``. The flow added 1,204 hold buffers
+  after clock tree synthesis, where the clock reaches the flops 140 ps to 164 ps (WC) after the
+  port. The run took 68 minutes, 50 of them in detailed routing.
+- ``ck_ibuf`` (two 256 x 256 macros) needed 1,762 hold buffers after clock tree synthesis, where
+  the clock reaches the flops up to 334 ps (WC) after the port, and hold was met at both corners
+  from then on. Global routing ended with no overflow at 9 % average use. Detailed routing had
+  not ended when these results were due. The worst setup path runs from ``in_flit`` to the
+  ``arrive_bid`` output in the same cycle, which is now launched from the reference flop.
+- ``ck_xbar`` stopped in pin placement at ``CORE_UTIL=25``, because its 4,258 pins need a core
+  perimeter of 409 um and got 387 um. It needs ``CORE_UTIL`` of 20 or less and was not run again.
+- ``ck_link`` and ``ck_swalloc`` were not run with these constraints. The last ``ck_link`` run,
+  under the earlier constraints that timed every input from the ideal edge, failed hold at both
+  corners (-546 ps WC, -304 ps BC) and ended global routing with 531 overflows at 19 % average
+  use, so it also needs a lower ``CORE_UTIL``. ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and
+  ``ck_inject`` have not been laid out at reduced sizes.
 
 The whole block after synthesis (``make synth``) has the following cells per unit, with macros
 counted as cells and included in the area:
@@ -158,8 +187,9 @@ unchanged, and an unknown enable, write or address makes the read data (and on a
 memory) unknown. ``ck_ram_1rw`` maps to these macros when ``CK_ASAP7_MACROS`` is defined.
 
 - ``make gate-test`` builds the two-node top-level testbench with Verilator, with the netlist of
-  one laid-out unit (``GATE_UNIT``, ``ck_link`` by default) in place of its RTL in both nodes,
-  and runs one test (an 8 KB message, ``top_msg_8k``).
+  one laid-out unit (``GATE_UNIT``, ``ck_pwr`` by default) in place of its RTL in both nodes,
+  and runs one test (an 8 KB message, ``top_msg_8k``). The netlist is the unit's synthesis
+  result from the layout flow (``1_2_yosys.v``), and a missing one is synthesized first.
 - ``make gate-reset`` runs the netlist of the whole block from ``make synth`` in Icarus. Every
   flop and macro starts unknown, the inputs are idle and known, and reset is held for 8 cycles.
   From the second cycle of reset to 64 cycles after it, the valid and ready outputs of every
@@ -170,13 +200,25 @@ memory) unknown. ``ck_ram_1rw`` maps to these macros when ``CK_ASAP7_MACROS`` is
 
 Results of the runs so far:
 
+=====================  ======================  =======  ========  =======  ======
+target                 netlist                 cells    build     run      result
+=====================  ======================  =======  ========  =======  ======
+``make gate-test``     ``ck_pwr``, synthesis     1,413  8.7 min   12 s     pass
+``make gate-reset``    ``ck_icn``, synthesis   722,901  13.5 min  3 min    pass
+=====================  ======================  =======  ========  =======  ======
+
+- ``make gate-test`` with the ``ck_pwr`` netlist passes (``TEST PASSED``, 20 us simulated). The
+  Verilator build took 522 s of wall-clock time (263 s to verilate, 241 s to compile the C++ at
+  ``-O0``) but only 105 s of CPU on two threads, because the machine was loaded about three
+  times over. The run took 11.8 s (5.7 s of CPU).
+- ``make gate-test`` with the ``ck_link`` netlist did not finish earlier. On a loaded machine
+  Verilator took about 45 minutes to elaborate the testbench with that netlist, and the C++
+  compile had built 4 of 313 objects after another 30 minutes, when it was stopped.
 - ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` (722,901
   cells, 25 macros). Every control output is known from the first cycle of reset to the end of
   the run. Icarus took 13.5 minutes to compile the netlist and about 3 minutes to load and run
   its 72 cycles on a loaded machine, so the block is far too slow in Icarus for a traffic test.
-- ``make gate-test`` with the ``ck_link`` netlist has not run to the end. On the same loaded
-  machine Verilator took about 45 minutes to elaborate the testbench with the netlist, and the
-  C++ compile had built 4 of 313 objects after another 30 minutes, when it was stopped.
+  It was not rerun after the change of ``GATE_UNIT``, which it does not use.
 
 Power
 -----

@@ -31,7 +31,7 @@ proc first_flop_clock {net_name} {
       foreach pin [get_pins -quiet -of_objects [get_nets $net] -filter "direction == input"] {
         set cell [get_cells -of_objects $pin]
         set master [get_property $cell ref_name]
-        if {[regexp {^(ASYNC_)?DFFH|^SDFH} $master] && [get_property $pin is_register_clock]} {
+        if {[regexp {^(DFFH|DFFASRH|SDFH)} $master] && [get_property $pin is_register_clock]} {
           lappend flops [get_full_name $pin]
         } elseif {[string match ICG* $master]} {
           set output [get_pins -quiet -of_objects $cell -filter "direction == output"]
