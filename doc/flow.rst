@@ -88,10 +88,11 @@ Unit inputs
 Inside ``ck_icn`` most inputs of a unit come from flops of another unit (or from the reset
 synchronizer), and the block's clock tree clocks those flops at about the same insertion delay
 as the unit's own. A unit laid out alone has no such neighbour, and its clock tree puts its own
-flops 150 ps to 600 ps (WC) after the ideal edge at its clock port. Timed from that ideal edge,
-the 50 ps minimum input delay would ask the flow to delay every input by the whole insertion,
-which it cannot do within its hold buffer limit (20 % of the cells) and which the unit never sees
-inside the block.
+flops and macros from about 140 ps (``ck_obuf``) to 565 ps (the replay macro of ``ck_link``)
+after the ideal edge at its clock port (WC). Timed from that ideal edge, the 50 ps minimum input
+delay asks the flow to delay every input by the whole insertion. Inside the block the
+neighbour's own insertion covers that delay, and in a unit run the flow cannot add it within its
+hold buffer limit (by default 20 % of the instances).
 
 ``syn/constraints.sdc`` therefore times the unit's inputs from the clock pin of one of its flops
 (``-reference_pin``), at each corner, with the same 700 ps maximum and 50 ps minimum delays. The
@@ -116,19 +117,20 @@ We note some limits of the unit runs:
 Results
 ~~~~~~~
 
-The runs below use the constraints above. They ran two at a time on two cores each, on a
+The runs below use the constraints above, except where noted under the table. They ran two at a time on two cores each, on a
 machine that other jobs loaded to about three times its eight cores. Cells are counted without
 fill, tap and decap cells, with hold buffers, and the area includes the macros. Slack is in
 picoseconds, from the extracted layout, or from global-route parasitics where detailed routing
 had not ended.
 
-==========  =======  =========  ======  ========  =======  ========  =======  ====================  ==========
-unit        cells    area um2   util    setup WC  hold WC  setup BC  hold BC  routing               result
-==========  =======  =========  ======  ========  =======  ========  =======  ====================  ==========
-ck_obuf       9,905    1,314.9  45.5 %     386.4     11.3    1081.7      2.9  routed, 0 DRC         pass
-ck_ibuf      18,215    7,772.8  36.4 %      44.1     20.1     663.9      5.4  global route only     not ended
-ck_pwr       PWRCELLS  PWRAREA  PWRUTIL  PWRSWC   PWRHWC   PWRSBC   PWRHBC   PWRROUTE              PWRRES
-==========  =======  =========  ======  ========  =======  ========  =======  ====================  ==========
+============  ======  ========  ======  ========  =======  ========  =======  =================  =========
+unit          cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing            result
+============  ======  ========  ======  ========  =======  ========  =======  =================  =========
+ck_obuf        9,905   1,314.9  45.5 %     386.4     11.3    1081.7      2.9  routed, 0 DRC      pass
+ck_ibuf       18,215   7,772.8  36.4 %      44.1     20.1     663.9      5.4  global route only  not ended
+ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  routed, 0 DRC      pass
+ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass
+============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
 The commands were:
 
@@ -141,6 +143,13 @@ ck_pwr     ``make pnr UNIT=ck_pwr NUM_CORES=2``
 ck_xbar    ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=25``
 =========  ============================================================
 
+- The reference flop of ``ck_obuf`` and ``ck_ibuf`` was chosen among the flops without an
+  asynchronous reset (``out_flit[0]`` and ``out_port[0]``). The first ``ck_pwr`` run found no
+  such flop and so timed every input from the ideal edge, as the earlier constraints did. Its
+  results equal those of the earlier run, and the flow added 238 hold buffers. The second run
+  (``ref``) counts flops with an asynchronous reset as well, which is the rule given above. It
+  needed 71 hold buffers, and its setup slack is lower because its inputs are launched from the
+  reference flop, about 100 ps (WC) after the edge.
 - ``ck_obuf`` passes every check of ``syn/pnr_report.tcl``. The flow added 1,204 hold buffers
   after clock tree synthesis, where the clock reaches the flops 140 ps to 164 ps (WC) after the
   port. The run took 68 minutes, 50 of them in detailed routing.
