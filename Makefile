@@ -56,7 +56,8 @@ synth:
 
 # LAYOUT
 # The block is far past the size the flow can lay out here, so each run takes one unit at full
-# size, chosen by UNIT. doc/flow.rst lists the units that are laid out.
+# size, chosen by UNIT. The units laid out so far are listed in the Layout section of the
+# implementation and test flow notes.
 UNIT ?= ck_pwr
 PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
   UNIT=$(UNIT) NUM_CORES=$(or $(NUM_CORES),2)
