@@ -155,8 +155,9 @@ ck_xbar    ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=25``
   port. The run took 68 minutes, 50 of them in detailed routing.
 - ``ck_ibuf`` (two 256 x 256 macros) needed 1,762 hold buffers after clock tree synthesis, where
   the clock reaches the flops up to 334 ps (WC) after the port, and hold was met at both corners
-  from then on. Global routing ended with no overflow at 9 % average use. Detailed routing had
-  not ended when these results were due. The worst setup path runs from ``in_flit`` to the
+  from then on. Global routing ended with no overflow at 9 % average use. Detailed routing was
+  stopped after 50 minutes and two iterations, with 658 violations left, when these results were
+  due. The worst setup path runs from ``in_flit`` to the
   ``arrive_bid`` output in the same cycle, which is now launched from the reference flop.
 - ``ck_xbar`` stopped in pin placement at ``CORE_UTIL=25``, because its 4,258 pins need a core
   perimeter of 409 um and got 387 um. It needs ``CORE_UTIL`` of 20 or less and was not run again.
