@@ -151,14 +151,21 @@ change (a rerun of that design gave the same figures as its first run):
 | `ck_icn` wiring, `ck_router` wiring, reset synchronizer | 2,228 | 222 | +438 | 0 |
 | total | 722,901 | 153,185 | -709 | |
 
-Units laid out by `make pnr UNIT=name` (full size, ASAP7, corners WC and BC, 2,777 ps, on the
-design before the allocation and link clock changes):
+Units laid out by `make pnr UNIT=name` (full size, ASAP7, corners WC and BC, 2,777 ps). The
+`ck_obuf` and `ck_ibuf` runs are on the design with the split allocation pipeline, before this
+release's changes to `ck_ibuf`. Inputs that come from other units are timed from the clock pin of
+one of the unit's own flops (see `doc/flow.rst`).
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | result |
 |---|---|---|---|---|---|---|
-| `ck_pwr` | 1,871 | 225 | 48 % | +691 / +1,037 | +31 / +0.2 | routed, no DRC violation, report passes |
-| `ck_link` | 13,861 | 3,759 | 42 % | +636 / +1,180 | -546 / -304 | global route failed on congestion (531 overflows); slack after clock tree |
-| `ck_ibuf` | 16,657 | 7,713 | 41 % | +287 / +825 | -319 / -205 | stopped in global route; slack after clock tree |
+| `ck_pwr` | 1,704 | 213 | 45 % | +579 / +980 | +16 / +2.6 | routed, no DRC violation, report passes |
+| `ck_obuf` | 9,905 | 1,315 | 46 % | +386 / +1,082 | +11 / +2.9 | routed, no DRC violation, report passes |
+| `ck_ibuf` | 18,215 | 7,773 | 36 % | +44 / +664 | +20 / +5.4 | global route without overflow; detailed route stopped after 50 minutes with 658 violations left |
+| `ck_xbar` | | | | | | stopped at pin placement, 4,258 pins need a larger core (`CORE_UTIL` 20 or less) |
+
+`make gate-test` runs the two-node top-level test `single` with the synthesized `ck_pwr` netlist in
+both nodes, the platform's standard-cell models and the project's SRAM models, and passes. The
+build took 522 s and the run 12 s.
 
 `make gate-reset` on the netlist of the whole block (722,901 cells, 25 macro models) in Icarus:
 every control output of `ck_icn` is known from the first cycle of reset through 64 cycles after
@@ -292,16 +299,16 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   not proved against `ck_vcalloc`. The input buffer proofs are bounded at 8 and 9 steps, because the ninth step
   of the slot proof did not finish in several minutes. Link recovery after an ACK timeout, a
   repeated NAK or a keepalive is not covered, because those timers run 128 to 256 cycles.
-- `make pnr` passes for `ck_pwr` only. `ck_link` and `ck_ibuf` fail hold at both corners, because
-  the clock of their SRAM passes two clock gates in series (the unit's gate and the macro's own)
-  and arrives 565 ps (WC) after the edge that the 50 ps minimum input delay refers to. Hold repair
-  ran out of buffers with -478 ps left. `ck_link` also fails global route on local congestion at
-  19 % average use. `ck_obuf`, `ck_xbar` and `ck_swalloc` were not run, and `ck_csr`, `ck_eject`,
-  `ck_vcalloc` and `ck_inject` are above 40,000 cells and need reduced sizes. The runs are on the
-  design before the allocation and link clock changes.
-- `make gate-test` (the two-node top-level test with the `ck_link` netlist) did not finish its
-  Verilator build in 75 minutes on a loaded machine, so the netlist has not passed a top-level test.
-  The whole block's netlist is too slow in Icarus (0.4 cycles per second) for a traffic test.
+- `make pnr` passes for `ck_pwr` and `ck_obuf` only. `ck_ibuf` met hold and setup at both corners
+  through global route, but its detailed route was stopped with 658 violations left. `ck_link` was
+  not rerun and still needs a lower `CORE_UTIL` for its congestion; its PHY inputs keep the ideal
+  clock edge, so hold repair must still cover its SRAM's clock delay. `ck_xbar` needs a larger core
+  for its pins, and `ck_swalloc` was not run. `ck_csr`, `ck_eject`, `ck_vcalloc` and `ck_inject`
+  are above 40,000 cells and need reduced sizes. The SRAM clocks still pass two clock gates in
+  series (the unit's and the macro's own), which costs hold buffers.
+- `make gate-test` passes with the `ck_pwr` netlist only. The `ck_link` netlist's build did not
+  finish in 75 minutes, and the whole block's netlist is too slow in Icarus (0.4 cycles per
+  second) for a traffic test.
 - The cover points, the torus stall probes and `top_power_gates` read internal signal and instance
   names, so a renamed signal breaks those testbench builds. The torus benches are not built with
   coverage.
