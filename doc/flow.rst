@@ -184,14 +184,18 @@ Power
 ``make power`` estimates the power of one node with OpenSTA ``report_power`` on the synthesized
 netlist at the slow corner, once with traffic and once idle, and prints both totals, their ratio
 against the 10 % target and the share of SRAM macro leakage. ``make power NETLIST=path`` takes
-the netlist of another synthesis run.
+the netlist of another synthesis run. The activity is always built from the RTL of the clone, so
+that netlist must come from the same RTL. A netlist of an older design still loads, but its
+figures then mix two designs, and registers that were renamed or removed stay unannotated.
 
 The activity comes from a Verilator simulation that writes SAIF. The OpenSTA version here
 annotates SAIF activity on top-level ports only, so
 ``scripts/saif_activity.py`` lists the toggle rate and duty of every signal of the node, and
 ``syn/power.tcl`` sets them on the outputs of the registers and macros, whose netlist names keep
-the RTL signal names. The rest of the logic gets activity propagated from these. The script
-prints the share of registers it annotated.
+the RTL signal names. Synthesis flattens an unpacked array that has a reset into one vector, and
+``syn/power.tcl`` maps the bits of such a vector back to the entries of the array. The rest of
+the logic gets activity propagated from the registers. The script prints the share of registers
+it annotated.
 
 The activity source is node 4 of a 2 x 2 x 2 torus in the torus testbench (``dv/torus/tb_power.f``
 with ``+test=power``), where every link of a node is connected. The node is dumped for 10,000 cycles
@@ -205,7 +209,12 @@ idle       no traffic, ``PWR_IDLE`` of 256 cycles, every port of the node in low
 =========  ===========================================================================
 
 The power simulation is built flat, because the SAIF of a hierarchical Verilator build leaves
-out the signals inside the node. A run that does not end with ``TEST PASSED`` stops the target,
+out the signals inside the node. It traces arrays of up to 4,096 entries and signals of up to
+8,192 bits. Verilator's defaults of 32 entries and 256 bits leave out the message, transfer and
+tracker tables of the interface units and every flit bus, and their registers then keep OpenSTA's
+default activity, which in the idle case is far above the real one. The report gives the count
+and power of registers without simulated activity for each case, and marks them in the list of
+idle contributors. A run that does not end with ``TEST PASSED`` stops the target,
 so no power is reported from a broken run. ``syn/power.tcl`` prints, for each case, the total
 and the sequential, combinational, clock and macro groups, the share of macro leakage, and then
 the power of each unit at load and idle. The target fails if a case or a section is missing, if
@@ -220,6 +229,12 @@ gated at idle. Two lines follow the target line's inputs and stand beside it, ne
 - the idle power without the leakage of the macros whose ``sleep`` input is high over the whole
   idle window, and its ratio to load, labelled as outside OpenSTA's model, because the ASAP7
   fakeram libraries give every macro a fixed 128.9 uW of leakage whatever its state
+
+The report then lists the twenty largest contributors to idle power, each with its leakage and
+cell count. A register or macro is counted by its RTL signal, and other cells by the
+synthesized instance that holds them, all with their indices dropped, so that a whole table, or
+every copy of a unit, shows as one line. This list is where we look for logic that still toggles, or still leaks, with every port in
+low power.
 
 Verilator's SAIF counts the time before the dump starts as time at zero, so
 ``scripts/saif_activity.py`` takes the duty of each signal over the dump window alone. Figures

@@ -19,6 +19,13 @@ array set macro_leakage {}
 array set rate {}
 array set groups {}
 array set unit_power {}
+array set contributor {}
+array set unannotated {}
+array set default_power {}
+array set is_default {}
+array set shape {}
+array set contributor_leakage {}
+array set contributor_cells {}
 
 # Synthesis names a register after its RTL signal with a cell suffix
 # (u_router.g_input[0].u_ibuf/jn_slot[1]$_DFFE_PN0P_), and a RAM macro after its wrapper.
@@ -26,6 +33,23 @@ proc rtl_name {cell} {
   set name [string map {/ . \\ ""} [get_full_name $cell]]
   regsub {\$_[A-Z0-9_]+_$} $name "" name
   return $name
+}
+
+# Simulation name of a register bit of a flattened array, or the name itself.
+proc sim_name {rtl} {
+  global signal shape
+  if {[info exists signal($rtl)] || ![regexp {^(.*)\[([0-9]+)\]$} $rtl -> base flat]} {
+    return $rtl
+  }
+  if {![info exists shape($base)]} {
+    return $rtl
+  }
+  lassign $shape($base) entries width
+  set index [expr {$entries - 1 - $flat / $width}]
+  if {$index < 0} {
+    return $rtl
+  }
+  return "$base\[$index\]\[[expr {$flat % $width}]\]"
 }
 
 proc annotate {pin activity duty} {
@@ -90,11 +114,48 @@ proc add_leaf_power {inst case unit} {
 
 proc add_cell_power {cell case unit} {
   global unit_power
-  set key "$case,$unit,[cell_class $cell]"
+  set class [cell_class $cell]
+  set key "$case,$unit,$class"
   if {![info exists unit_power($key)]} {
     set unit_power($key) 0.0
   }
-  set unit_power($key) [expr {$unit_power($key) + [lindex [sta::instance_power $cell [sta::cmd_scene]] 3]}]
+  set cell_power [sta::instance_power $cell [sta::cmd_scene]]
+  set unit_power($key) [expr {$unit_power($key) + [lindex $cell_power 3]}]
+  if {$case eq "idle"} {
+    add_contributor $cell $class $cell_power
+  }
+}
+
+# Idle contributors: a register or macro by its RTL signal, any other cell by the synthesized
+# instance that holds it, all with their indices dropped, so every copy of a table or unit adds
+# to one line. Each keeps its leakage apart from the total.
+proc add_contributor {cell class cell_power} {
+  global contributor contributor_leakage contributor_cells is_default
+  if {$class eq "sequential" || $class eq "macro"} {
+    set name [rtl_name $cell]
+    regsub {\.g_[0-9a-z]+\.u_macro$} $name "" name
+    regsub -all {\[[0-9]+\]} $name "" name
+    set name "$class $name"
+    if {[info exists is_default([get_full_name $cell])]} {
+      append name " (default activity)"
+    }
+  } else {
+    set path [split [get_full_name $cell] "/"]
+    set parent [join [lrange $path 0 end-1] "/"]
+    if {$parent eq ""} {
+      set parent "(top)"
+    }
+    regsub -all {\[[0-9]+\]} $parent "" parent
+    set name "$class in $parent"
+  }
+  if {![info exists contributor($name)]} {
+    set contributor($name) 0.0
+    set contributor_leakage($name) 0.0
+    set contributor_cells($name) 0
+  }
+  set contributor($name) [expr {$contributor($name) + [lindex $cell_power 3]}]
+  set contributor_leakage($name) [expr {$contributor_leakage($name) + [lindex $cell_power 2]}]
+  incr contributor_cells($name)
 }
 
 # A flop is gated at idle when the activity that reaches its clock pin through the clock gates is
@@ -167,7 +228,22 @@ foreach {name file} $env(ACTIVITY) {
   }
   close $input
 
+  # Synthesis flattens an unpacked array with a reset into one vector with element 0 in the top
+  # bits, so bit 7 of an array of ten 4-bit entries is entry 8, bit 3 in the simulation. The
+  # shape of each array comes from the simulation's names.
+  array unset shape
+  foreach key [array names signal {*\]\[*\]}] {
+    if {[regexp {^(.*)\[([0-9]+)\]\[([0-9]+)\]$} $key -> base index bit]} {
+      if {![info exists shape($base)]} {
+        set shape($base) {0 0}
+      }
+      lassign $shape($base) entries width
+      set shape($base) [list [expr {max($entries, $index + 1)}] [expr {max($width, $bit + 1)}]]
+    }
+  }
+
   set found 0
+  set unannotated($name) {}
   foreach cell $registers {
     set rtl [rtl_name $cell]
     if {[string match fakeram* [get_property $cell ref_name]]} {
@@ -185,11 +261,14 @@ foreach {name file} $env(ACTIVITY) {
       }
       continue
     }
+    set rtl [sim_name $rtl]
     if {[info exists signal($rtl)]} {
       foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
         annotate $pin {*}$signal($rtl)
       }
       incr found
+    } else {
+      lappend unannotated($name) $cell
     }
   }
   foreach port [all_inputs -no_clocks] {
@@ -207,6 +286,14 @@ foreach {name file} $env(ACTIVITY) {
   }
 
   report_power
+  # Registers without simulated activity keep OpenSTA's default activity.
+  set default_power($name) 0.0
+  array unset is_default
+  foreach cell $unannotated($name) {
+    set is_default([get_full_name $cell]) 1
+    set default_power($name) [expr {$default_power($name) \
+      + [lindex [sta::instance_power $cell [sta::cmd_scene]] 3]}]
+  }
   set groups($name) [sta::design_power [sta::cmd_scene]]
   set power($name) [lindex $groups($name) 3]
   set macro_leakage($name) [lindex $groups($name) 18]
@@ -304,6 +391,24 @@ foreach entry [lsort -real -decreasing -index 1 $order] {
 }
 puts [format "flops gated at idle: %d of %d (%.1f%%)" $all_gated $all_flops \
   [expr {100.0 * $all_gated / max(1, $all_flops)}]]
+
+puts "\nRegisters without simulated activity, at OpenSTA's default activity:"
+foreach name {load idle} {
+  puts [format "%-6s %d registers, %s mW in the registers themselves" $name \
+    [llength $unannotated($name)] [milliwatts $default_power($name)]]
+}
+
+puts "\nLargest idle contributors (mW): registers and macros by signal, other cells by instance"
+puts [format "%8s %8s %7s  %s" total leakage cells contributor]
+set ranked {}
+foreach name [array names contributor] {
+  lappend ranked [list $name $contributor($name)]
+}
+foreach entry [lrange [lsort -real -decreasing -index 1 $ranked] 0 19] {
+  set name [lindex $entry 0]
+  puts [format "%8.4f %8.4f %7d  %s" [expr {$contributor($name) * 1e3}] \
+    [expr {$contributor_leakage($name) * 1e3}] $contributor_cells($name) $name]
+}
 
 # OUTSIDE THE MODEL
 set macro_each [expr {$macro_leakage(idle) / max(1, $macro_count)}]
