@@ -177,8 +177,9 @@ formal-%:
 	  $(subst .,,$(suffix $*)) | grep -E 'summary|DONE'
 
 # TORUS
+# A 200,000-cycle row runs for about an hour, far past the runner's default limit of 900 s.
 torus:
-	python3 scripts/run_tests.py --list dv/torus/long.list $(if $(TESTS),--tests '$(TESTS)')
+	python3 scripts/run_tests.py --list dv/torus/long.list --timeout 10800 $(if $(TESTS),--tests '$(TESTS)')
 
 # MODEL
 # Runs outside CI.
