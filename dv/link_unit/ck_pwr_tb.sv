@@ -2,6 +2,8 @@
 module ck_pwr_tb;
   import ck_pkg::*;
 
+  timeunit 1ns; timeprecision 100ps;
+
   localparam int unsigned CYCLES = 200_000;
   localparam int unsigned MIN_IDLE = 16;
 
@@ -181,9 +183,12 @@ module ck_pwr_tb;
     void'($urandom(seed));
     errors = 0;
     checks = 0;
-    // Reset falls after time zero, so every flop sees the edge whatever its initial value.
+    // The checker runs at the clock's first fall at time zero, so reset is low then and pulses
+    // high between clock edges. Every flop then sees a falling edge before the first rising one.
+    rst_n = 1'b0;
+    #0.25;
     rst_n = 1'b1;
-    #0;
+    #0.25;
     rst_n = 1'b0;
     cfg = '0;
     out_demand = '0;
