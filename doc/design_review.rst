@@ -172,8 +172,9 @@ case and pass, or says that none passes and why. Tests are those of the test lis
        pass an edge before any reset. The torus bench hid this by switching assertions off for
        its first eight cycles.
      - minor
-     - Every bench drives its resets high and then low before the first clock edge, and the torus
-       assertions are on from the first cycle. A register read offered in reset, alone and after a reset in
-       mid-traffic, returns the reset value of every counter and connection table entry.
+     - Every bench drives its resets high and then low before the first rising clock edge, and the
+       torus assertions are on from the first cycle. A register read offered in reset, alone and
+       after a reset in mid-traffic, returns the reset value of every counter and connection table
+       entry.
      - The tests of every bench, and ``csr_first_cycle``, ``top_first_cycle_regs``,
        ``top_first_cycle`` and ``eject_unit_first_cycle``.
