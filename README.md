@@ -126,9 +126,9 @@ timing processes take gcc too long to optimize.
 | 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.2 % over 190,000 cycles on an earlier design (before the allocation split), no loss, duplication or deadlock; over 17,000 cycles 48.4 % with the current allocation rules (47.7 % before them), ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % before the allocation change (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed) | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -11.7 ps (380 endpoints, all in `ck_inject`; 703,288 cells, 151,505 um2) on the design with the allocation split, before the changes listed under Known issues | `make synth` |
-| idle power over power under load | at most 10 % | 41.8 % (21.05 mW load, 8.81 mW idle), netlist of the design before the link clock change with activity of the design after it | `make power` |
-| idle power of the standard cells alone over power under load | none set | 26.5 % (5.59 mW), same run | `make power` |
-| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 27.2 % (5.71 mW), same run | `make power` |
+| idle power over power under load | at most 10 % | 28.6 % (20.21 mW load, 5.77 mW idle), netlist and activity of the design with the split allocation pipeline, before the changes listed under Known issues | `make power` |
+| idle power of the standard cells alone over power under load | none set | 12.6 % (2.55 mW), same run | `make power` |
+| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 13.3 % (2.68 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 97.6 % of lines (2,646 of 2,710), 97.4 % of branches (970 of 996), 183 runs | `make coverage` |
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 82 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
@@ -219,19 +219,22 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   No full synthesis of these changes had finished when this was written. The crossbar selects and
   the credit state of the output units are not replicated, because their paths have over 400 ps
   of slack. `ck_swalloc` keeps its joins, holds and second-packet bids.
-- Idle power is 41.8 % of loaded power against the 10 % target. The figure is `make power` on the
-  netlist of the design before the link clock change, with activity simulated on the design
-  after it, so it mixes two designs. In that netlist Yosys had re-encoded the link's power state,
-  so the simulated activity does not reach the link's clock gate and the link and output units
-  show no gated flops, which overstates idle power. 60.6 % of flops are gated at idle. The
-  earlier 47.2 % was taken with every duty scaled by 0.625 (see `doc/flow.rst`). One link
-  synthesized alone from the current RTL draws 0.17 mW idle (0.13 mW of it the replay SRAM's fixed
-  leakage) against 4.10 mW at load, with all 2,046 flops gated. The tables kept in flops in
-  `ck_inject` (transfer table, message table, command descriptors), `ck_eject` and `ck_csr` are
-  44 % of all cells and set much of the standing leakage. They were not moved into SRAM. About
-  22 % of registers in the netlist do not match a simulated signal, mostly re-encoded state
-  machines, and OpenSTA adds toggle rates through the CRC's XOR trees, which raises load power.
-  A disabled link keeps its clock running.
+- Idle power is 28.6 % of loaded power against the 10 % target (`make power`, netlist and
+  activity both of the design with the split allocation pipeline). 96.8 % of flops are gated at
+  idle and 99.7 % of registers are annotated with simulated activity. Idle power is nearly all
+  leakage. The 25 fake SRAM macros leak 3.22 mW whatever their state, 15.9 % of load power on
+  their own, so the target cannot be met in OpenSTA's model with this number of macros. The
+  largest idle contributors are the 16 input buffer macros (2.06 mW), the 6 replay macros
+  (0.77 mW), logic of the send side's credit counters (0.29 mW, with no toggling input in the
+  simulation, not explained), the 2 staging macros of `ck_inject` (0.26 mW) and the output units'
+  FIFO registers (0.26 mW). The host bits of the power manager's low-power state are named
+  differently in simulation and netlist, so the host output units' clock gates may show open in
+  the report although the simulation shows them stopped. The power manager's idle counters
+  (183 flops) and the APB slave (about 80 flops) run on the free clock. Standard-cell leakage
+  is about 1.57 mW, led by the input buffers' logic, `ck_vcalloc`, the send side's message table
+  and the receive side's message logic. The send side's transfer table and command queues no
+  longer keep copies of message fields (`ck_inject` alone: 174,966 to 163,182 cells, 387 to
+  353 uW of leakage); that change has not yet been through `make power`.
 - The 4 x 4 x 2 torus accepts 47.2 % of bisection capacity at full offered load against the target
   of 55 % (`make torus`, before the allocation change). One AXI read and one write beat per cycle
   per node cap this message mix at 58.9 %, and in the short run below the nodes read in only
