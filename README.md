@@ -264,6 +264,14 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     room for a maximum packet in the downstream input buffer and never all 21 packet slots in use,
     so the waits come from the split of the credits between VCs and from credits in flight, not
     from one-flit packets filling the buffer.
+  - Two rule changes aimed at these losses raised `torus_432_load_short` from 47.7 % to 48.4 %:
+    the other VCs of an input may bid while the output it holds waits for a late flit, and an
+    adaptive packet prefers the productive port whose link has fewer packets outstanding. The
+    hold rule then costs 0.2 % of cycles and held outputs 0.6 %, but heads whose only output is
+    joined to another input still wait in 17.6 % of cycles on the link inputs (18.6 to 20.0 % on
+    X and Y), and dateline credit waits are unchanged (0.28 per X input per cycle). Between 0.8
+    and 4.5 % of adaptive hops drop to escape. `torus_432_ordered_short` gave 31.4 %, 1.5 points
+    below the rules before, on one seed.
   - The first hop backs up into the interface. A packet waits for a host input credit in 21 % of
     cycles and no AXI read is outstanding in 17 %. The z = 1 layer injects 0.85 flits per cycle
     against 1.01 on z = 0, and waits for host input credits in 29 % of cycles against 13 %.
