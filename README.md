@@ -123,15 +123,15 @@ timing processes take gcc too long to optimize.
 | command to first flit after every link and host port was in low power | none set | 73 cycles | `top_idle_resume` |
 | rumur models of link retry, credits and low power | no error | no error in six runs (0.96 M to 7.1 M states) | `make model` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
-| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.2 % over 190,000 cycles on an earlier design (before the allocation split), no loss, duplication or deadlock; over 17,000 cycles 48.4 % with the current allocation rules (47.7 % before them), ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
-| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % before the allocation change (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed) | `make torus` (`torus_432_load_errors`) |
+| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.3 % over 190,000 cycles (47.2 % on the design before the allocation split), no loss, duplication or deadlock; over 17,000 cycles 48.4 % (47.7 % before the current allocation rules), ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
+| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % on the design before the allocation split (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed); not rerun since | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -11.7 ps (380 endpoints, all in `ck_inject`; 703,288 cells, 151,505 um2) on the design with the allocation split, before the changes listed under Known issues | `make synth` |
 | idle power over power under load | at most 10 % | 28.6 % (20.21 mW load, 5.77 mW idle), netlist and activity of the design with the split allocation pipeline, before the changes listed under Known issues | `make power` |
 | idle power of the standard cells alone over power under load | none set | 12.6 % (2.55 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 13.3 % (2.68 mW), same run | `make power` |
-| RTL line and branch coverage, every bench but the torus | 90 % each | 97.6 % of lines (2,646 of 2,710), 97.4 % of branches (970 of 996), 183 runs | `make coverage` |
+| RTL line and branch coverage, every bench but the torus | 90 % each | 97.8 % of lines (2,732 of 2,794), 97.6 % of branches (992 of 1,016), 192 runs | `make coverage` |
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
-| torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 82 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
+| torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 107 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
 Cells, area and worst setup slack per unit, from `make synth` of the design before the allocation
 change (a rerun of that design gave the same figures as its first run):
@@ -235,8 +235,8 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   and the receive side's message logic. The send side's transfer table and command queues no
   longer keep copies of message fields (`ck_inject` alone: 174,966 to 163,182 cells, 387 to
   353 uW of leakage); that change has not yet been through `make power`.
-- The 4 x 4 x 2 torus accepts 47.2 % of bisection capacity at full offered load against the target
-  of 55 % (`make torus`, before the allocation change). One AXI read and one write beat per cycle
+- The 4 x 4 x 2 torus accepts 47.3 % of bisection capacity at full offered load against the target
+  of 55 % (`make torus`, 190,000 cycles; 47.2 % before the allocation split). One AXI read and one write beat per cycle
   per node cap this message mix at 58.9 %, and in the short run below the nodes read in only
   81.6 % of cycles. The stall probes (`+breakdown`, set in `torus_432_load_short` and `make
   torus`) split the cycles in which a head packet waits at a router input as below, in % of
@@ -332,9 +332,6 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   open their gates during reset. `csr_first_cycle` reads each of them in the first cycle after a
   reset with an edge and finds its reset value, and `top_first_cycle_regs` does so at the top level
   for one initial state only.
-- `.ci/run` on a clean clone with an empty HOME on 8 cores, which other builds shared for its
-  first half, took 37 minutes against the aim of thirty (254 passed, 10 failed, every planted
-  fault killed or proved). Every failure came from two faults: the three 4 x 4 x 2 torus rows,
-  whose build hit a race in Verilator's parallel hierarchical build, with the coverage checks that
-  need them, and the ejection proof, whose file list lacked the split units. Both are fixed. A second run on the fixed design had built the 4 x 4 x 2 bench and passed every
-  formal task and its first 82 tests when this was written; it had not finished.
+- `.ci/run` on a clean clone with an empty HOME on 8 cores, shared with a synthesis, a layout and
+  a torus run, took 29 minutes (272 passed, 0 failed). The starvation bound proof takes about 12
+  minutes of it on one core.
