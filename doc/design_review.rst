@@ -112,7 +112,8 @@ case and pass, or says that none passes and why. Tests are those of the test lis
      - serious
      - A saturated wait counter marks an old head, and two round-robin arbiters run in parallel
        per output, old first.
-     - None passes. ``make synth`` still misses the clock, and the README lists the paths.
+     - ``make synth`` meets the clock at the slow corner with +374 ps, and the allocation paths
+       have over 500 ps of slack.
    * - The receive timeout started at the first packet and never restarted, so a long rendezvous
        still receiving DATA timed out at both ends.
      - minor

@@ -173,17 +173,17 @@ counted as cells and included in the area:
 ==========  =========  =======  ==========
 unit        instances  cells    area um2
 ==========  =========  =======  ==========
-ck_inject           1  174,359    26,066.3
-ck_ibuf             8  120,053    59,289.8
-ck_vcalloc          1   99,007    10,070.4
-ck_eject            1   96,756    15,904.3
-ck_link             6   73,087    21,129.9
-ck_obuf             8   63,197     8,912.7
-ck_csr              1   47,837     6,399.8
-ck_swalloc          1   26,881     2,833.2
-ck_xbar             1   18,087     2,163.6
-others                   3,637       414.8
-total                  722,901   153,184.8
+ck_inject           1  159,559    24,061.3
+ck_ibuf             8  122,694    59,528.1
+ck_eject            1  104,291    16,913.1
+ck_vcalloc          1   78,066     8,268.6
+ck_link             6   73,877    21,156.1
+ck_obuf             8   63,647     8,961.7
+ck_csr              1   50,920     6,686.5
+ck_swalloc          1   27,059     2,878.3
+ck_xbar             1   13,258     1,514.6
+others                   7,363       873.5
+total                  700,734   150,841.7
 ==========  =========  =======  ==========
 
 Gate-level simulation

@@ -125,7 +125,7 @@ timing processes take gcc too long to optimize.
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
 | 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.3 % over 190,000 cycles (47.2 % on the design before the allocation split), no loss, duplication or deadlock; over 17,000 cycles 48.4 % (47.7 % before the current allocation rules), ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % on the design before the allocation split (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed); not rerun since | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | -11.7 ps (380 endpoints, all in `ck_inject`; 703,288 cells, 151,505 um2) on the design with the allocation split, before the changes listed under Known issues | `make synth` |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +373.6 ps (700,734 cells, 150,842 um2); -11.7 ps on the design before the command queue head register | `make synth` |
 | idle power over power under load | at most 10 % | 28.6 % (20.21 mW load, 5.77 mW idle), netlist and activity of the design with the split allocation pipeline, before the changes listed under Known issues | `make power` |
 | idle power of the standard cells alone over power under load | none set | 12.6 % (2.55 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 13.3 % (2.68 mW), same run | `make power` |
@@ -133,23 +133,23 @@ timing processes take gcc too long to optimize.
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 107 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
-Cells, area and worst setup slack per unit, from `make synth` of the design before the allocation
-change (a rerun of that design gave the same figures as its first run):
+Cells, area and worst setup slack per unit, from `make synth` of this design:
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| `ck_inject` | 174,359 | 26,066 | +157 | 0 |
-| `ck_ibuf` (8) | 120,053 | 59,290 | -709 | 4,900 |
-| `ck_vcalloc` | 99,007 | 10,070 | -231 | 353 |
-| `ck_eject` | 96,756 | 15,904 | +643 | 0 |
-| `ck_link` (6) | 73,087 | 21,130 | +1,475 | 0 |
-| `ck_obuf` (8) | 63,197 | 8,913 | -214 | 136 |
-| `ck_csr` | 47,837 | 6,400 | +53 | 0 |
-| `ck_swalloc` | 26,881 | 2,833 | +139 | 0 |
-| `ck_xbar` | 18,087 | 2,164 | no endpoint | 0 |
-| `ck_pwr` | 1,409 | 193 | +1,818 | 0 |
-| `ck_icn` wiring, `ck_router` wiring, reset synchronizer | 2,228 | 222 | +438 | 0 |
-| total | 722,901 | 153,185 | -709 | |
+| `ck_inject` | 159,559 | 24,061 | +421 | 0 |
+| `ck_ibuf` (8) | 122,694 | 59,528 | +766 | 0 |
+| `ck_eject` | 104,291 | 16,913 | +496 | 0 |
+| `ck_vcalloc` | 78,066 | 8,269 | +540 | 0 |
+| `ck_link` (6) | 73,877 | 21,156 | +1,519 | 0 |
+| `ck_obuf` (8) | 63,647 | 8,962 | +498 | 0 |
+| `ck_csr` | 50,920 | 6,687 | +827 | 0 |
+| `ck_swalloc` | 27,059 | 2,878 | +883 | 0 |
+| `ck_xbar` | 13,258 | 1,515 | +1,224 (path through it) | 0 |
+| `ck_router` wiring and clock gates | 4,343 | 535 | +374 | 0 |
+| `ck_pwr` | 1,470 | 198 | +1,703 | 0 |
+| `ck_icn` wiring, reset synchronizer | 1,550 | 141 | +374 | 0 |
+| total | 700,734 | 150,842 | +374 | |
 
 Units laid out by `make pnr UNIT=name` (full size, ASAP7, corners WC and BC, 2,777 ps). The
 `ck_obuf` and `ck_ibuf` runs are on the design with the split allocation pipeline, before this
@@ -208,17 +208,6 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 
 ## Known issues
 
-- Timing is not met on the last full synthesis, by -11.7 ps. `make synth` of the design with the
-  split allocation pipeline (before the command queue, input buffer, crossbar and allocator changes
-  listed below) fails only in `ck_inject`, from a command queue's read pointer through the FIFO's
-  read multiplexer, the connection table lookups of the window check and of the issued command
-  (about 880 ps of it in two chains of nine buffers), to the message FIFO of the fetch unit. Every
-  other unit has positive slack (`ck_obuf` +428 ps is the next). The command queues now keep their
-  heads in registers in front of their FIFOs, which takes the read multiplexer, about 390 ps, off
-  that path. The input buffer's bank select and RAM address are driven from replicated registers.
-  No full synthesis of these changes had finished when this was written. The crossbar selects and
-  the credit state of the output units are not replicated, because their paths have over 400 ps
-  of slack. `ck_swalloc` keeps its joins, holds and second-packet bids.
 - Idle power is 28.6 % of loaded power against the 10 % target (`make power`, netlist and
   activity both of the design with the split allocation pipeline). 96.8 % of flops are gated at
   idle and 99.7 % of registers are annotated with simulated activity. Idle power is nearly all
