@@ -126,9 +126,9 @@ timing processes take gcc too long to optimize.
 | 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.3 % over 190,000 cycles (47.2 % on the design before the allocation split), no loss, duplication or deadlock; over 17,000 cycles 48.4 % (47.7 % before the current allocation rules), ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % on the design before the allocation split (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed); not rerun since | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +373.6 ps (700,734 cells, 150,842 um2); -11.7 ps on the design before the command queue head register | `make synth` |
-| idle power over power under load | at most 10 % | 28.6 % (20.21 mW load, 5.77 mW idle), netlist and activity of the design with the split allocation pipeline, before the changes listed under Known issues | `make power` |
+| idle power over power under load | at most 10 % | 28.5 % (20.30 mW load, 5.78 mW idle); 28.6 % on the design before the send side's table change | `make power` |
 | idle power of the standard cells alone over power under load | none set | 12.6 % (2.55 mW), same run | `make power` |
-| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 13.3 % (2.68 mW), same run | `make power` |
+| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 13.2 % (2.68 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 97.8 % of lines (2,732 of 2,794), 97.6 % of branches (992 of 1,016), 192 runs | `make coverage` |
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 107 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
@@ -208,9 +208,8 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 
 ## Known issues
 
-- Idle power is 28.6 % of loaded power against the 10 % target (`make power`, netlist and
-  activity both of the design with the split allocation pipeline). 96.8 % of flops are gated at
-  idle and 99.7 % of registers are annotated with simulated activity. Idle power is nearly all
+- Idle power is 28.5 % of loaded power against the 10 % target (`make power`, 20.30 mW at load,
+  5.78 mW idle, netlist and activity both of this design). 96.6 % of flops are gated at idle and 99.7 % of registers are annotated with simulated activity. Idle power is nearly all
   leakage. The 25 fake SRAM macros leak 3.22 mW whatever their state, 15.9 % of load power on
   their own, so the target cannot be met in OpenSTA's model with this number of macros. The
   largest idle contributors are the 16 input buffer macros (2.06 mW), the 6 replay macros
@@ -222,8 +221,8 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   (183 flops) and the APB slave (about 80 flops) run on the free clock. Standard-cell leakage
   is about 1.57 mW, led by the input buffers' logic, `ck_vcalloc`, the send side's message table
   and the receive side's message logic. The send side's transfer table and command queues no
-  longer keep copies of message fields (`ck_inject` alone: 174,966 to 163,182 cells, 387 to
-  353 uW of leakage); that change has not yet been through `make power`.
+  longer keep copies of message fields, which took `ck_inject` from 174,217 to 159,559 cells but
+  changed idle power by less than 0.1 mW.
 - The 4 x 4 x 2 torus accepts 47.3 % of bisection capacity at full offered load against the target
   of 55 % (`make torus`, 190,000 cycles; 47.2 % before the allocation split). One AXI read and one write beat per cycle
   per node cap this message mix at 58.9 %, and in the short run below the nodes read in only
