@@ -117,7 +117,7 @@ timing processes take gcc too long to optimize.
 | command to first flit on a torus link, memory at minimum latency | at most 14 cycles | 10 cycles | `top_latency` |
 | single router, uniform random maximum packets, lowest output | 85 % on every run | 86.9 % to 90.4 % over eight seeds, 20,000-cycle window | `router_throughput`, `router_throughput_2` to `_8` |
 | AXI read data channel busy, injection at full load | 95 % | 100 % eager, 100 % with rendezvous | `inject_unit_throughput`, `inject_unit_rdv_throughput` |
-| AXI write channel busy, both host outputs loaded | 95 % | 99.8 % | `eject_unit_throughput` |
+| AXI write channel busy, both host outputs loaded | 95 % | 100 % (5,120 beats in 5,120 cycles) | `eject_unit_throughput` |
 | link words other than headers and payload, both directions at full rate | none needed | 0.00 %, no replay-buffer stall | `link_unit_full_rate` |
 | sideword errors of 1 to 3 bits that change kind or sequence | none | none (exhaustive) | `crc_distance` |
 | command to first flit after every link and host port was in low power | none set | 73 cycles | `top_idle_resume` |
