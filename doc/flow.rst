@@ -130,6 +130,7 @@ ck_obuf        9,905   1,314.9  45.5 %     386.4     11.3    1081.7      2.9  ro
 ck_ibuf       18,215   7,772.8  36.4 %      44.1     20.1     663.9      5.4  global route only  not ended
 ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  routed, 0 DRC      pass
 ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass
+ck_xbar       16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
 The commands were:
@@ -140,7 +141,7 @@ unit       command
 ck_obuf    ``make pnr UNIT=ck_obuf NUM_CORES=2``
 ck_ibuf    ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``
 ck_pwr     ``make pnr UNIT=ck_pwr NUM_CORES=2``
-ck_xbar    ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=25``
+ck_xbar    ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``
 =========  ============================================================
 
 - The reference flop of ``ck_obuf`` and ``ck_ibuf`` was chosen among the flops without an
@@ -159,8 +160,9 @@ ck_xbar    ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=25``
   stopped after 50 minutes and two iterations, with 658 violations left, when these results were
   due. The worst setup path runs from ``in_flit`` to the
   ``arrive_bid`` output in the same cycle, which is now launched from the reference flop.
-- ``ck_xbar`` stopped in pin placement at ``CORE_UTIL=25``, because its 4,258 pins need a core
-  perimeter of 409 um and got 387 um. It needs ``CORE_UTIL`` of 20 or less and was not run again.
+- ``ck_xbar`` stopped in pin placement at ``CORE_UTIL=25`` and at 18, because its 4,258 pins need
+  a core perimeter of 409 um. At 12 it passes every check. It has no flops, so its hold slack is
+  that of its ports.
 - ``ck_link`` and ``ck_swalloc`` were not run with these constraints. The last ``ck_link`` run,
   under the earlier constraints that timed every input from the ideal edge, failed hold at both
   corners (-546 ps WC, -304 ps BC) and ended global routing with 531 overflows at 19 % average

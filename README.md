@@ -161,7 +161,7 @@ one of the unit's own flops (see `doc/flow.rst`).
 | `ck_pwr` | 1,704 | 213 | 45 % | +579 / +980 | +16 / +2.6 | routed, no DRC violation, report passes |
 | `ck_obuf` | 9,905 | 1,315 | 46 % | +386 / +1,082 | +11 / +2.9 | routed, no DRC violation, report passes |
 | `ck_ibuf` | 18,215 | 7,773 | 36 % | +44 / +664 | +20 / +5.4 | global route without overflow; detailed route stopped after 50 minutes with 658 violations left |
-| `ck_xbar` | | | | | | stopped at pin placement, 4,258 pins need a larger core (`CORE_UTIL` 20 or less) |
+| `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, this design, because its 4,258 pins need the perimeter) |
 
 `make gate-test` runs the two-node top-level test `single` with the synthesized `ck_pwr` netlist in
 both nodes, the platform's standard-cell models and the project's SRAM models, and passes. The
@@ -298,11 +298,10 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   not proved against `ck_vcalloc`. The input buffer proofs are bounded at 8 and 9 steps, because the ninth step
   of the slot proof did not finish in several minutes. Link recovery after an ACK timeout, a
   repeated NAK or a keepalive is not covered, because those timers run 128 to 256 cycles.
-- `make pnr` passes for `ck_pwr` and `ck_obuf` only. `ck_ibuf` met hold and setup at both corners
+- `make pnr` passes for `ck_pwr`, `ck_obuf` and `ck_xbar` only. `ck_ibuf` met hold and setup at both corners
   through global route, but its detailed route was stopped with 658 violations left. `ck_link` was
   not rerun and still needs a lower `CORE_UTIL` for its congestion; its PHY inputs keep the ideal
-  clock edge, so hold repair must still cover its SRAM's clock delay. `ck_xbar` needs a larger core
-  for its pins, and `ck_swalloc` was not run. `ck_csr`, `ck_eject`, `ck_vcalloc` and `ck_inject`
+  clock edge, so hold repair must still cover its SRAM's clock delay. `ck_swalloc` was not run. `ck_csr`, `ck_eject`, `ck_vcalloc` and `ck_inject`
   are above 40,000 cells and need reduced sizes. The SRAM clocks still pass two clock gates in
   series (the unit's and the macro's own), which costs hold buffers.
 - `make gate-test` passes with the `ck_pwr` netlist only. The `ck_link` netlist's build did not
