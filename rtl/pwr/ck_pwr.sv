@@ -34,32 +34,69 @@ module ck_pwr
   assign enabled   = cfg.idle != '0;
   assign threshold = cfg.idle < MIN_IDLE ? MIN_IDLE : cfg.idle;
 
+  // RESET WINDOW
+  // The gates below are open during reset and in the cycle after it, so the gated flops take
+  // their reset also where reset has no falling edge. This flop stays on the free clock.
+  logic reset_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_done <= 1'b0;
+    else reset_done <= 1'b1;
+  end
+
   // IDLE COUNTERS
+  // A counter is clocked only when it counts or restarts from a nonzero value, so it stops at
+  // the threshold and at zero. A host port's low-power flop shares its counter's gate.
   logic [NUM_PORTS-1:0]             idle_now;
   logic [NUM_PORTS-1:0]             restart;
+  logic [NUM_PORTS-1:0]             clear;
+  logic [NUM_PORTS-1:0]             below;
   logic [NUM_PORTS-1:0]             expired;
   logic [NUM_PORTS-1:0][IDLE_W-1:0] idle_count;
+  logic [NUM_PORTS-1:0][IDLE_W-1:0] idle_next;
+  logic [NUM_PORTS-1:0]             idle_clk_en;
+  logic [NUM_PORTS-1:0]             idle_clk;
+  logic [NUM_HOSTS-1:0]             host_step;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_idle
+    logic              count_step;
+    logic [IDLE_W-1:0] count_q;
+
     if (p < NUM_LINKS) begin : g_link
       assign idle_now[p] = !out_demand[p] && in_empty[p] && link_pwr[p].idle;
-      assign restart[p]  = link_pwr[p].refused;
+      assign restart[p] = link_pwr[p].refused;
+      assign idle_clk_en[p] = count_step || !reset_done;
     end else begin : g_host
       assign idle_now[p] = !out_demand[p] && in_empty[p] && inject_idle && eject_idle;
-      assign restart[p]  = 1'b0;
+      assign restart[p] = 1'b0;
+      assign idle_clk_en[p] = count_step || host_step[p-NUM_LINKS] || !reset_done;
     end
 
-    assign expired[p] = enabled && idle_now[p] && idle_count[p] >= threshold;
+    assign clear[p]   = !enabled || !idle_now[p] || restart[p];
+    assign below[p]   = idle_count[p] < threshold;
+    assign expired[p] = enabled && idle_now[p] && !below[p];
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        idle_count[p] <= '0;
-      end else if (!enabled || !idle_now[p] || restart[p]) begin
-        idle_count[p] <= '0;
-      end else if (idle_count[p] < threshold) begin
-        idle_count[p] <= idle_count[p] + 1'b1;
-      end
+    always_comb begin
+      if (clear[p]) idle_next[p] = '0;
+      else if (below[p]) idle_next[p] = idle_count[p] + 1'b1;
+      else idle_next[p] = idle_count[p];
     end
+
+    assign count_step = clear[p] ? idle_count[p] != '0 : below[p];
+
+    ck_clock_gate u_idle_gate (
+        .clk        (clk),
+        .enable     (idle_clk_en[p]),
+        .test_enable(1'b0),
+        .gated_clk  (idle_clk[p])
+    );
+
+    always_ff @(posedge idle_clk[p] or negedge rst_n) begin
+      if (!rst_n) count_q <= '0;
+      else count_q <= idle_next[p];
+    end
+
+    assign idle_count[p] = count_q;
   end
 
   // LINK PORTS
@@ -77,59 +114,116 @@ module ck_pwr
   // HOST PORTS
   // The enable rises combinationally with any sign of work, so a flit or credit from the
   // interface is always clocked in.
-  logic [NUM_PORTS-1:NUM_LINKS] host_low;
+  logic [NUM_HOSTS-1:0] host_low;
+  logic [NUM_HOSTS-1:0] host_next;
 
-  for (genvar h = NUM_LINKS; h < NUM_PORTS; h++) begin : g_host_ctl
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        host_low[h] <= 1'b0;
-      end else if (!enabled || !idle_now[h]) begin
-        host_low[h] <= 1'b0;
-      end else if (expired[h]) begin
-        host_low[h] <= 1'b1;
-      end
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_ctl
+    localparam int unsigned PORT = NUM_LINKS + h;
+
+    logic low_q;
+
+    always_comb begin
+      if (!enabled || !idle_now[PORT]) host_next[h] = 1'b0;
+      else if (expired[PORT]) host_next[h] = 1'b1;
+      else host_next[h] = host_low[h];
     end
 
-    assign port_clk_en[h] = !host_low[h] || !idle_now[h] || !enabled;
-    assign state[h]       = host_low[h] ? PWR_LOW : PWR_ON;
+    assign host_step[h] = host_low[h] ? !enabled || !idle_now[PORT] : expired[PORT];
+
+    always_ff @(posedge idle_clk[PORT] or negedge rst_n) begin
+      if (!rst_n) low_q <= 1'b0;
+      else low_q <= host_next[h];
+    end
+
+    assign host_low[h]       = low_q;
+    assign port_clk_en[PORT] = !host_low[h] || !idle_now[PORT] || !enabled;
+    assign state[PORT]       = host_low[h] ? PWR_LOW : PWR_ON;
   end
 
   // ALLOCATORS
   logic              all_quiet;
   logic              alloc_low;
+  logic              alloc_low_next;
+  logic              alloc_below;
   logic [IDLE_W-1:0] alloc_count;
+  logic [IDLE_W-1:0] alloc_count_next;
+  logic              alloc_step;
+  logic              alloc_gate_en;
+  logic              alloc_count_clk;
 
-  assign all_quiet = out_demand == '0 && in_empty == '1;
+  assign all_quiet   = out_demand == '0 && in_empty == '1;
+  assign alloc_below = alloc_count < threshold;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_comb begin
+    alloc_count_next = alloc_count;
+    alloc_low_next   = alloc_low;
+    if (!enabled || !all_quiet) begin
+      alloc_count_next = '0;
+      alloc_low_next   = 1'b0;
+    end else if (alloc_below) begin
+      alloc_count_next = alloc_count + 1'b1;
+    end else begin
+      alloc_low_next = 1'b1;
+    end
+  end
+
+  assign alloc_step    = !enabled || !all_quiet ? alloc_count != '0 || alloc_low
+                                                : alloc_below || !alloc_low;
+  assign alloc_gate_en = alloc_step || !reset_done;
+
+  ck_clock_gate u_alloc_gate (
+      .clk        (clk),
+      .enable     (alloc_gate_en),
+      .test_enable(1'b0),
+      .gated_clk  (alloc_count_clk)
+  );
+
+  always_ff @(posedge alloc_count_clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_count <= '0;
       alloc_low   <= 1'b0;
-    end else if (!enabled || !all_quiet) begin
-      alloc_count <= '0;
-      alloc_low   <= 1'b0;
     end else begin
-      if (alloc_count < threshold) alloc_count <= alloc_count + 1'b1;
-      else alloc_low <= 1'b1;
+      alloc_count <= alloc_count_next;
+      alloc_low   <= alloc_low_next;
     end
   end
 
   assign alloc_clk_en = !alloc_low || !all_quiet || !enabled;
 
   // EVENTS
+  // Clocked while a port changes state, an event is high or a link reports a wake error.
   ck_pwr_state_e [NUM_PORTS-1:0] state_q;
+  ck_pwr_evt_t   [NUM_PORTS-1:0] evt_next;
+  logic                          wake_error_any;
+  logic                          evt_clk_en;
+  logic                          evt_clk;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_comb begin
+    wake_error_any = 1'b0;
+    for (int l = 0; l < NUM_LINKS; l++) wake_error_any |= link_pwr[l].wake_error;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      evt_next[p].entry      = state[p] == PWR_LOW && state_q[p] != PWR_LOW;
+      evt_next[p].wake       = state[p] != PWR_LOW && state_q[p] == PWR_LOW;
+      evt_next[p].wake_error = p < NUM_LINKS ? link_pwr[p%NUM_LINKS].wake_error : 1'b0;
+    end
+  end
+
+  assign evt_clk_en = state != state_q || evt != '0 || wake_error_any || !reset_done;
+
+  ck_clock_gate u_evt_gate (
+      .clk        (clk),
+      .enable     (evt_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (evt_clk)
+  );
+
+  always_ff @(posedge evt_clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= '{default: PWR_ON};
       evt     <= '0;
     end else begin
       state_q <= state;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        evt[p].entry      <= state[p] == PWR_LOW && state_q[p] != PWR_LOW;
-        evt[p].wake       <= state[p] != PWR_LOW && state_q[p] == PWR_LOW;
-        evt[p].wake_error <= p < NUM_LINKS ? link_pwr[p%NUM_LINKS].wake_error : 1'b0;
-      end
+      evt     <= evt_next;
     end
   end
 
@@ -160,6 +254,24 @@ module ck_pwr
       !port_clk_en[h] |-> inject_idle && eject_idle);
   end
 
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_assert_gate
+    a_idle_count_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !idle_clk_en[p] |-> idle_next[p] == idle_count[p]);
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_assert_host_gate
+    a_host_low_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !idle_clk_en[NUM_LINKS+h] |-> host_next[h] == host_low[h]);
+  end
+
+  a_alloc_count_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !alloc_gate_en |-> alloc_count_next == alloc_count && alloc_low_next == alloc_low);
+  a_events_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !evt_clk_en |-> evt_next == evt && state == state_q);
   a_alloc_gated_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     !alloc_clk_en |-> out_demand == '0 && in_empty == '1);
