@@ -79,7 +79,9 @@ module ck_csr
 
   // APB ACCESS
   // PREADY rises one cycle after the reset release, and read data and the error flag are
-  // registered from the cycle before the access phase, so the slave has no wait states.
+  // registered from the cycle before the access phase, so the slave has no wait states. The read
+  // register is clocked only in that cycle and while PREADY is low. PREADY itself stays on the free
+  // clock, because every gate of the block is opened by its reset value.
   logic ready_q;
   logic access;
   logic write_en;
@@ -100,17 +102,32 @@ module ck_csr
   assign write_en    = access && apb_req.pwrite && !error_q;
   assign write_strb  = write_en ? apb_req.pstrb : '0;
 
+  logic setup;
+  logic read_clk;
+  logic read_clk_en;
+
+  assign setup       = apb_req.psel && !access;
+  assign read_clk_en = setup || !ready_q;
+
+  ck_clock_gate u_read_gate (
+      .clk        (clk),
+      .enable     (read_clk_en),
+      .test_enable(1'b0),
+      .gated_clk  (read_clk)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
+
+  always_ff @(posedge read_clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= 1'b0;
       rdata_q <= '0;
       error_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-      if (apb_req.psel && !access) begin
-        rdata_q <= read_hit && !apb_req.pwrite ? read_word : '0;
-        error_q <= !read_hit;
-      end
+    end else if (setup) begin
+      rdata_q <= read_hit && !apb_req.pwrite ? read_word : '0;
+      error_q <= !read_hit;
     end
   end
 
@@ -407,6 +424,8 @@ module ck_csr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_access_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(read_clk_en && setup));
   a_error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pslverr |-> access);
   a_ring_legal :
