@@ -4,7 +4,7 @@
   // partner (2 to 5) keep training, so their ports and link clocks are not expected to stop.
   localparam int unsigned POWER_WATCH = 2000;  // cycles watched in low power
   localparam int unsigned POWER_SETTLE = 20;  // cycles from PWR_STATUS LOW to a parked link core
-  localparam int unsigned POWER_GATES = 15;  // per node: 4 ports x 2, allocators, NI 2, links 2
+  localparam int unsigned POWER_GATES = 22;  // per node: router 9, NI 2, links 4, ck_pwr 6, ck_csr 1
   localparam int unsigned POWER_UNITS = 5;  // per node: router, inject, eject, links 0 and 1
   localparam int POWER_PORTS[4] = '{0, 1, 6, 7};
 
@@ -15,13 +15,16 @@
 
   // Gate g of a node: input units of the watched ports (0 to 3), their output units (4 to 7),
   // allocators (8), ck_inject (9), ck_eject (10), link cores (11, 12), replay SRAM sleep (13, 14,
-  // counted as cycles awake).
+  // counted as cycles awake), idle counters of the watched ports (15 to 18), the allocators' idle
+  // counter (19), power events (20) and the APB read register (21).
 `define CK_TOP_POWER_NODE(NODE_INDEX, DUT)                                                      \
   for (genvar k = 0; k < 4; k++) begin : g_power_port_``NODE_INDEX                              \
     always @(posedge DUT.u_router.g_gate[POWER_PORTS[k]].u_in_gate.gated_clk)                   \
       if (power_count) power_edges[NODE_INDEX][k]++;                                            \
     always @(posedge DUT.u_router.g_gate[POWER_PORTS[k]].u_out_gate.gated_clk)                  \
       if (power_count) power_edges[NODE_INDEX][4+k]++;                                          \
+    always @(posedge DUT.u_pwr.g_idle[POWER_PORTS[k]].u_idle_gate.gated_clk)                    \
+      if (power_count) power_edges[NODE_INDEX][15+k]++;                                         \
   end                                                                                           \
   for (genvar l = 0; l < 2; l++) begin : g_power_link_``NODE_INDEX                              \
     always @(posedge DUT.g_link[l].u_link.core_clk)                                             \
@@ -42,6 +45,12 @@
   always @(posedge DUT.u_router.alloc_clk) if (power_count) power_edges[NODE_INDEX][8]++;       \
   always @(posedge DUT.inject_clk) if (power_count) power_edges[NODE_INDEX][9]++;               \
   always @(posedge DUT.eject_clk) if (power_count) power_edges[NODE_INDEX][10]++;               \
+  always @(posedge DUT.u_pwr.u_alloc_gate.gated_clk)                                            \
+    if (power_count) power_edges[NODE_INDEX][19]++;                                             \
+  always @(posedge DUT.u_pwr.u_evt_gate.gated_clk)                                              \
+    if (power_count) power_edges[NODE_INDEX][20]++;                                             \
+  always @(posedge DUT.u_csr.u_read_gate.gated_clk)                                             \
+    if (power_count) power_edges[NODE_INDEX][21]++;                                             \
   always @(posedge clk) begin                                                                   \
     if (power_watch && $past(power_watch)) begin                                                \
       if ({DUT.out_valid, DUT.out_flit, DUT.in_free_valid, DUT.in_free_vc, DUT.in_occupancy,    \
@@ -77,7 +86,11 @@
     if (g == 9) return "ck_inject";
     if (g == 10) return "ck_eject";
     if (g < 13) return $sformatf("link %0d core", g - 11);
-    return $sformatf("link %0d replay SRAM sleep", g - 13);
+    if (g < 15) return $sformatf("link %0d replay SRAM sleep", g - 13);
+    if (g < 19) return $sformatf("idle counter %0d", POWER_PORTS[g-15]);
+    if (g == 19) return "allocator idle counter";
+    if (g == 20) return "power events";
+    return "APB read register";
   endfunction
 
   function automatic string power_unit_name(input int u);
