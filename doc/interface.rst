@@ -1214,8 +1214,8 @@ asks its PHY for low power, and the router's units of that port stop their clock
 the port wakes it through the PHY handshake, and the link retrains before it carries flits again.
 Host ports have no handshake. Their router units stop their clocks when the port and the network
 interface have been idle for the same count. The allocators stop their clocks while no port has
-demand and every input is empty. ``ck_pwr`` and ``ck_csr`` stay clocked, and the PHY sideband
-reaches each link's clock gate directly.
+demand and every input is empty. ``ck_pwr`` and ``ck_csr`` are never stopped as a whole, and the
+PHY sideband reaches each link's clock gate directly.
 
 ``PWR_IDLE`` of zero, the reset value, disables low power. Values 1 to 15 act as 16, so one-cycle
 pulses of the router and the interface settle before a clock stops. Writing zero while ports are
@@ -1507,6 +1507,25 @@ it work, so the first cycle of that work is always clocked:
 ``idle`` therefore means that the next rising edge changes nothing in the unit unless one of
 these inputs brings work. Ready signals held high by the AXI slave or the completion port are not
 wake terms, because they matter only while the unit holds a valid.
+
+Inside ``ck_pwr`` and ``ck_csr`` the flops sit behind clock gates, each of which opens only in a
+cycle whose rising edge can change its group:
+
+- the idle counter of a port while it counts or restarts from a nonzero value, so it rests at zero
+  or at the threshold (the LOW flag of a host port shares its counter's gate),
+- the allocators' idle counter and LOW flag in the same way,
+- the power events and the copy of the port states while a state changes, an event is high or a
+  link reports a wake error,
+- the APB read data and error flag in the cycle before each access phase,
+- configuration registers, connection tables, IRQ_STATUS, counters and event registers of
+  ``ck_csr`` in the cycles of a write to them or of an event.
+
+The gates of ``ck_pwr``, of the APB read register, of the configuration registers, of IRQ_STATUS
+and of the event registers are also open during reset and in the first cycle after it, so those
+flops take their reset value even where reset has no falling edge. Counts, requests, events and
+register values are those of the same logic on the free clock. Only PREADY, the reset flag of
+``ck_pwr`` and the router event register of ``ck_csr`` (24 flops) stay on the free clock, because
+the router's events arrive too late in the cycle to form a gate enable.
 
 A port never stops its clocks with a flit, a credit or an ACK inside it. ``ck_pwr`` and ``ck_link``
 check this with assertions: a gated port has ``in_empty`` high, ``out_demand`` low and its link
