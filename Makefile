@@ -67,19 +67,26 @@ pnr:
 	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_pnr_report run
 
 # GATE-LEVEL SIMULATION
-# gate-test runs one top-level test with the synthesized netlist of a laid-out unit in place of
-# its RTL in both nodes. The netlist has no CFG parameter, so the one ck_icn passes is dropped
-# (PINNOTFOUND). It was built for the default configuration, which dv/top/tb.f uses. A missing
-# netlist is synthesized by the layout flow first.
+# gate-test runs one top-level test once per unit netlist, with the netlist in place of the
+# unit's RTL in both nodes, and fails if any unit fails. GATE_UNIT=name runs one unit. The
+# netlist is the layout flow's synthesis result, and a missing one is synthesized first. A unit
+# whose instances differ in a parameter has a stand-in module in dv/gate that takes the netlist
+# where the parameter matches its synthesis and a renamed copy of the RTL elsewhere. Every
+# netlist was synthesized for the default configuration, which dv/top/tb.f uses.
 # gate-reset resets the netlist of the whole block in Icarus from unknown state.
 GATE := $(BUILD)/gate
-GATE_UNIT ?= ck_pwr
-GATE_UNIT_NETLIST ?= $(BUILD)/pnr/results/asap7/$(GATE_UNIT)/base/1_2_yosys.v
+GATE_UNITS ?= ck_pwr ck_obuf ck_xbar ck_swalloc ck_ibuf ck_link
+GATE_UNIT ?=
 GATE_NETLIST ?= $(NETLIST)
 GATE_RUN := +test=single +bytes=8192 +seed=6
+GATE_BUILD_LIMIT ?= 2400
+GATE_RUN_LIMIT ?= 1200
 ASAP7_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 SRAM_MODELS := $(wildcard dv/gate/fakeram7_*.v)
+GATE_CELL_MODELS := $(filter-out %_SEQ_RVT_TT_220101.v,$(ASAP7_MODELS)) dv/gate/asap7_seq_cells.v
+GATE_RTL = $(filter-out %/$*.sv,$(shell cat $(FILELIST))) $(shell grep -v '^[-+]' dv/top/tb.f)
+GATE_SOURCES = $(if $(wildcard dv/gate/$*.sv),$(GATE)/$*/$*_rtl.sv dv/gate/$*.sv) $(GATE)/$*/netlist.v
 
 gate: gate-test gate-reset
 
@@ -87,16 +94,50 @@ $(BUILD)/pnr/results/asap7/%/base/1_2_yosys.v:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
 	  UNIT=$* NUM_CORES=$(or $(NUM_CORES),2) synth
 
-gate-test: $(GATE_UNIT_NETLIST)
+# A unit without a result line failed before its build, in the synthesis or the copy of its
+# netlist.
+gate-test:
 	mkdir -p $(GATE)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND \
-	  --timescale 1ns/1ps --x-assign unique --x-initial unique -j 2 \
+	rm -f $(GATE)/results.txt
+	status=0; $(MAKE) --no-print-directory -k $(addprefix gate-test-,$(or $(GATE_UNIT),$(GATE_UNITS))) \
+	  || status=1; \
+	for unit in $(or $(GATE_UNIT),$(GATE_UNITS)); do \
+	  grep -q "^$$unit " $(GATE)/results.txt 2>/dev/null \
+	    || { echo "$$unit - - no netlist, fail" >> $(GATE)/results.txt; status=1; }; \
+	done; \
+	echo "gate-test results (unit, build s, run s, result):"; cat $(GATE)/results.txt; exit $$status
+
+# The platform's flop and clock gate models are replaced by dv/gate/asap7_seq_cells.v. The C++
+# is built at -O0 without tracing. A build or run stopped at its wall-clock limit fails.
+gate-test-%: $(BUILD)/pnr/results/asap7/%/base/1_2_yosys.v
+	rm -rf $(GATE)/$*
+	mkdir -p $(GATE)/$*
+	if [ -f dv/gate/$*.sv ]; then \
+	  sed 's/^module $*(/module $*_gate(/' $< > $(GATE)/$*/netlist.v && \
+	  sed 's/^module $*$$/module $*_rtl/' $(filter %/$*.sv,$(shell cat $(FILELIST))) > $(GATE)/$*/$*_rtl.sv && \
+	  grep -q '^module $*_gate(' $(GATE)/$*/netlist.v && grep -q '^module $*_rtl$$' $(GATE)/$*/$*_rtl.sv; \
+	else \
+	  cp $< $(GATE)/$*/netlist.v; \
+	fi
+	start=$$(date +%s); \
+	timeout $(GATE_BUILD_LIMIT) verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  -Werror-MODDUP --timescale 1ns/1ps --x-assign unique --x-initial unique -j 2 \
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module ck_top_tb +incdir+dv/common \
-	  $(filter-out %/$(GATE_UNIT).sv,$(shell cat $(FILELIST))) $(shell grep -v '^[-+]' dv/top/tb.f) \
-	  $(GATE_UNIT_NETLIST) $(SRAM_MODELS) $(ASAP7_MODELS) --Mdir $(GATE)/top -o sim \
-	  > $(GATE)/top_build.log 2>&1 || (tail -20 $(GATE)/top_build.log; false)
-	$(GATE)/top/sim +verilator+seed+1 +verilator+rand+reset+2 $(GATE_RUN) > $(GATE)/top.log 2>&1; \
-	  tail -5 $(GATE)/top.log; grep -q "TEST PASSED" $(GATE)/top.log
+	  dv/gate/gate_test.vlt $(GATE_RTL) $(GATE_SOURCES) $(SRAM_MODELS) $(GATE_CELL_MODELS) --Mdir $(GATE)/$*/obj -o sim \
+	  > $(GATE)/$*/build.log 2>&1; status=$$?; build=$$(( $$(date +%s) - start )); \
+	if [ $$status -ne 0 ]; then \
+	  tail -20 $(GATE)/$*/build.log; [ $$status -eq 124 ] && result="build stopped at limit" || result="build failed"; \
+	  echo "$* $$build - $$result, fail" >> $(GATE)/results.txt; exit 1; \
+	fi; \
+	start=$$(date +%s); \
+	timeout $(GATE_RUN_LIMIT) $(GATE)/$*/obj/sim +verilator+seed+1 +verilator+rand+reset+2 $(GATE_RUN) \
+	  > $(GATE)/$*/run.log 2>&1; status=$$?; run=$$(( $$(date +%s) - start )); \
+	tail -5 $(GATE)/$*/run.log; \
+	if [ $$status -eq 0 ] && grep -q "TEST PASSED" $(GATE)/$*/run.log; then \
+	  echo "$* $$build $$run pass" >> $(GATE)/results.txt; \
+	else \
+	  echo "$* $$build $$run fail" >> $(GATE)/results.txt; exit 1; \
+	fi
 
 gate-reset:
 	mkdir -p $(GATE)
