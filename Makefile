@@ -77,6 +77,7 @@ pnr:
 GATE := $(BUILD)/gate
 GATE_UNITS ?= ck_pwr ck_obuf ck_xbar ck_swalloc ck_ibuf ck_link
 GATE_UNIT ?=
+GATE_LIST = $(or $(GATE_UNIT),$(GATE_UNITS))
 GATE_NETLIST ?= $(NETLIST)
 GATE_RUN := +test=single +bytes=8192 +seed=6
 GATE_BUILD_LIMIT ?= 2400
@@ -94,16 +95,16 @@ $(BUILD)/pnr/results/asap7/%/base/1_2_yosys.v:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
 	  UNIT=$* NUM_CORES=$(or $(NUM_CORES),2) synth
 
-# A unit without a result line failed before its build, in the synthesis or the copy of its
-# netlist.
+# A unit passes only with a pass line of its own, and a unit without any line failed before its
+# build, in the synthesis or the copy of its netlist.
 gate-test:
 	mkdir -p $(GATE)
 	rm -f $(GATE)/results.txt
-	status=0; $(MAKE) --no-print-directory -k $(addprefix gate-test-,$(or $(GATE_UNIT),$(GATE_UNITS))) \
-	  || status=1; \
-	for unit in $(or $(GATE_UNIT),$(GATE_UNITS)); do \
-	  grep -q "^$$unit " $(GATE)/results.txt 2>/dev/null \
-	    || { echo "$$unit - - no netlist, fail" >> $(GATE)/results.txt; status=1; }; \
+	$(MAKE) --no-print-directory -k $(addprefix gate-test-,$(GATE_LIST)) || true
+	@touch $(GATE)/results.txt; status=0; \
+	for unit in $(GATE_LIST); do \
+	  grep -q "^$$unit " $(GATE)/results.txt || echo "$$unit - - no netlist, fail" >> $(GATE)/results.txt; \
+	  grep -q "^$$unit .* pass$$" $(GATE)/results.txt || status=1; \
 	done; \
 	echo "gate-test results (unit, build s, run s, result):"; cat $(GATE)/results.txt; exit $$status
 
