@@ -198,10 +198,11 @@ behaviour of ``ck_ram_1rw``: a read loads the read data on the clock edge, a wri
 unchanged, and an unknown enable, write or address makes the read data (and on a write the
 memory) unknown. ``ck_ram_1rw`` maps to these macros when ``CK_ASAP7_MACROS`` is defined.
 
-- ``make gate-test`` builds the two-node top-level testbench with Verilator, with the netlist of
-  one laid-out unit (``GATE_UNIT``, ``ck_pwr`` by default) in place of its RTL in both nodes,
-  and runs one test (an 8 KB message, ``top_msg_8k``). The netlist is the unit's synthesis
-  result from the layout flow (``1_2_yosys.v``), and a missing one is synthesized first.
+- ``make gate-test`` builds the two-node top-level testbench with Verilator once per unit, with
+  that unit's netlist in place of its RTL in both nodes, and runs the test ``single`` (one 8 KB
+  message in each direction, seed 6) from a random initial state. The units are ``ck_pwr``,
+  ``ck_obuf``, ``ck_xbar``, ``ck_swalloc``, ``ck_ibuf`` and ``ck_link`` (``GATE_UNITS``), run in
+  turn, and ``GATE_UNIT=name`` runs one of them.
 - ``make gate-reset`` runs the netlist of the whole block from ``make synth`` in Icarus. Every
   flop and macro starts unknown, the inputs are idle and known, and reset is held for 8 cycles.
   From the second cycle of reset to 64 cycles after it, the valid and ready outputs of every
@@ -210,27 +211,81 @@ memory) unknown. ``ck_ram_1rw`` maps to these macros when ``CK_ASAP7_MACROS`` is
 
 ``make gate`` runs both. Neither is part of CI.
 
-Results of the runs so far:
+Unit netlists
+~~~~~~~~~~~~~
 
-=====================  ======================  =======  ========  =======  ======
-target                 netlist                 cells    build     run      result
-=====================  ======================  =======  ========  =======  ======
-``make gate-test``     ``ck_pwr``, synthesis     1,413  8.7 min   12 s     pass
-``make gate-reset``    ``ck_icn``, synthesis   722,901  13.5 min  3 min    pass
-=====================  ======================  =======  ========  =======  ======
+A unit's netlist is the layout flow's synthesis result
+(``build/pnr/results/asap7/name/base/1_2_yosys.v``), and a missing one is synthesized by the flow
+first. ``gate-test`` fails if any unit fails, and a unit fails if its netlist cannot be
+synthesized, if its build fails or runs past 40 minutes (``GATE_BUILD_LIMIT``), or if its run
+does not end with ``TEST PASSED`` within 20 minutes. A line per unit gives the build and run
+time in seconds and the result.
 
-- ``make gate-test`` with the ``ck_pwr`` netlist passes (``TEST PASSED``, 20 us simulated). The
-  Verilator build took 522 s of wall-clock time (263 s to verilate, 241 s to compile the C++ at
-  ``-O0``) but only 105 s of CPU on two threads, because the machine was loaded about three
-  times over. The run took 11.8 s (5.7 s of CPU).
-- ``make gate-test`` with the ``ck_link`` netlist did not finish earlier. On a loaded machine
-  Verilator took about 45 minutes to elaborate the testbench with that netlist, and the C++
-  compile had built 4 of 313 objects after another 30 minutes, when it was stopped.
+Every netlist was synthesized for the default configuration, which ``dv/top/tb.f`` uses. The
+netlist has no parameters, so the configuration that the parent passes is dropped. Any other pin
+of the RTL instance that the netlist lacks stops the build (``dv/gate/gate_test.vlt``), and so
+does a module defined twice.
+
+``ck_obuf`` and ``ck_ibuf`` also take their port as a parameter, and the flow synthesizes them
+for the default, ``PORT_XP``. For these units ``dv/gate`` holds a module of the same name that
+takes the netlist where the port gives the same logic, and the RTL elsewhere. The build renames
+the RTL module and the netlist's top module (``ck_obuf_rtl`` and ``ck_obuf_gate``) in its own
+copies. The netlists are placed as follows:
+
+- The port of ``ck_obuf`` only selects the credit table of a host output, so the six link output
+  units of each node take the netlist and the two host output units keep their RTL.
+- The port of ``ck_ibuf`` enters its route logic, so only input ``XP`` takes the netlist. In
+  ``single`` that input of node 0 receives the whole message of node 1 (33 packets).
+
+The netlists contain three sequential cells (``DFFHQx4``, ``DFFASRHQNx1`` and ``ICGx1``).
+``dv/gate/asap7_seq_cells.v`` models them with nonblocking updates, and every other cell comes
+from the platform's models. Verilator 5.052 builds the platform's sequential UDPs as blocking
+updates in the active region, so an RTL flop clocked on the same edge can take a netlist flop's
+new value. With the platform's flop models the ``ck_obuf`` run failed at 13.7 us on
+``a_events_taken`` in ``ck_csr_count``, where the event register of the registers block had
+taken an output unit's event one cycle early. The UDPs also make the C++ of the ``ck_link``
+netlist verilated alone 23 MB instead of 8 MB.
+
+Each netlist instance is verilated into C++ of its own, like the RTL, so the build grows with
+the number of instances. The testbench with the ``ck_pwr`` netlist is 80 MB of C++, the twelve
+``ck_obuf`` netlists add 37 MB and the twelve ``ck_link`` netlists 56 MB. Hierarchical
+verilation, which would build a netlist once, was not tried.
+
+Results
+~~~~~~~
+
+The runs below are one ``make gate-test`` of all six units, two cores, on a machine that other
+jobs loaded to about twice its eight cores. Every netlist was synthesized by the layout flow
+(``make pnr`` or the netlist rule of ``make gate-test``). Where that was at an earlier commit
+than ``c09d70e``, the unit's RTL, its submodules and ``ck_pkg`` are the same at both commits,
+except an assertion of ``ck_fifo`` that synthesis does not read. Cells are standard cells after
+synthesis, without the SRAM macros, and the instances are those of each node that take the
+netlist. Build and run are wall-clock time.
+
+==============  ===========  ======  ======  =========  =====  =====  ======
+unit            synthesis    cells   macros  instances  build  run    result
+==============  ===========  ======  ======  =========  =====  =====  ======
+``ck_pwr``      ``6fd34c9``   1,413       0  1 of 1     235 s  2 s    pass
+``ck_obuf``     ``419648b``   8,228       0  6 of 8     323 s  4 s    pass
+``ck_xbar``     ``58b7a99``  13,389       0  1 of 1     323 s  3 s    pass
+``ck_swalloc``  ``c09d70e``  26,610       0  1 of 1     280 s  4 s    pass
+``ck_ibuf``     ``c09d70e``  15,180       2  1 of 8     321 s  2 s    pass
+``ck_link``     ``c09d70e``  12,292       1  6 of 6     539 s  3 s    pass
+==============  ===========  ======  ======  =========  =====  =====  ======
+
+- Every unit run ends with ``TEST PASSED`` after 1,958 cycles (20 us), with both messages
+  finished and no model error. The whole target took 34 minutes.
+- A build is about half verilation and half C++ compile at ``-O0``, and it took 107 s (``ck_pwr``)
+  to 340 s (``ck_link``) of CPU on two threads. The ``ck_link`` build is the largest, at 136 MB
+  of C++.
+- The ``ck_link`` netlist was synthesized in this clone by the netlist rule of the Makefile in
+  65 s. An earlier build with a ``ck_link`` netlist and the platform's flop models was stopped
+  after 75 minutes.
 - ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` (722,901
   cells, 25 macros). Every control output is known from the first cycle of reset to the end of
   the run. Icarus took 13.5 minutes to compile the netlist and about 3 minutes to load and run
   its 72 cycles on a loaded machine, so the block is far too slow in Icarus for a traffic test.
-  It was not rerun after the change of ``GATE_UNIT``, which it does not use.
+  It was not rerun with the unit changes above, which it does not use.
 
 Power
 -----
