@@ -278,6 +278,10 @@ unit            synthesis    cells   macros  instances  build  run    result
 - A build is about half verilation and half C++ compile at ``-O0``, and it took 107 s (``ck_pwr``)
   to 340 s (``ck_link``) of CPU on two threads. The ``ck_link`` build is the largest, at 136 MB
   of C++.
+- To show that the netlist is in the data path, we ran ``make gate-test GATE_UNIT=ck_xbar`` once
+  on a copy of its netlist in which the ``OR4x1`` cell that drives ``out_flit[100]`` was an
+  ``AND4x1``. The reference model reported byte 12 of the flits leaving node 0 on port 0 with bit
+  4 cleared, from cycle 1,370 on, and the target failed.
 - The ``ck_link`` netlist was synthesized in this clone by the netlist rule of the Makefile in
   65 s. An earlier build with a ``ck_link`` netlist and the platform's flop models was stopped
   after 75 minutes.
