@@ -99,7 +99,7 @@ lays out one unit at a time. What is missing or missed is under Known issues.
 | `make torus` | the 200,000-cycle 4 x 4 x 2 runs of `dv/torus/long.list` (outside CI) |
 | `make synth` | OpenROAD flow synthesis of the full-size design on ASAP7 with its SRAM macros, then OpenSTA at the slow corner (outside CI) |
 | `make pnr UNIT=name` | OpenROAD flow layout of one unit at full size on ASAP7 at both corners, then a check of its reports (outside CI, see `doc/flow.rst` for the units) |
-| `make gate` | `gate-test` (one top-level test with a laid-out unit's netlist and the project's SRAM models) and `gate-reset` (the whole block's netlist leaving reset from unknown state in Icarus), outside CI |
+| `make gate` | `gate-test` (the two-node top-level test once per laid-out unit, with that unit's netlist and the project's SRAM models) and `gate-reset` (the whole block's netlist leaving reset from unknown state in Icarus), outside CI |
 | `make power` | OpenSTA power of the synthesized netlist with simulated activity, loaded and idle (outside CI) |
 | `make model` | rumur models of the link retry, credit and low-power protocol (outside CI) |
 | `.ci/run` | lint, elab, test, coverage, formal and mutants on one pool of cores, ending with `N passed, N failed`; a missing target or summary is a failure |
@@ -163,9 +163,19 @@ one of the unit's own flops (see `doc/flow.rst`).
 | `ck_ibuf` | 18,215 | 7,773 | 36 % | +44 / +664 | +20 / +5.4 | global route without overflow; detailed route stopped after 50 minutes with 658 violations left |
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, this design, because its 4,258 pins need the perimeter) |
 
-`make gate-test` runs the two-node top-level test `single` with the synthesized `ck_pwr` netlist in
-both nodes, the platform's standard-cell models and the project's SRAM models, and passes. The
-build took 522 s and the run 12 s.
+`make gate-test` runs the two-node top-level test `single` (8 KB each way) once per unit, with
+the unit's synthesized netlist in place of its RTL in both nodes, the platform's combinational
+cell models, the project's SRAM models and the project's models of the three sequential cells the
+netlists use (see Known issues). Every run ends with TEST PASSED after 1,958 cycles.
+
+| unit | netlist from the layout flow's synthesis | instances per node on the netlist | build | run | result |
+|---|---|---|---|---|---|
+| `ck_pwr` | 1,413 cells | 1 of 1 | 235 s | 2 s | pass |
+| `ck_obuf` | 8,228 cells | 6 of 8 (the link outputs) | 323 s | 4 s | pass |
+| `ck_xbar` | 13,389 cells | 1 of 1 | 323 s | 3 s | pass |
+| `ck_swalloc` | 26,610 cells | 1 of 1 | 280 s | 4 s | pass |
+| `ck_ibuf` | 15,180 cells, 2 macros | 1 of 8 (input X+) | 321 s | 2 s | pass |
+| `ck_link` | 12,292 cells, 1 macro | 6 of 6 | 539 s | 3 s | pass |
 
 `make gate-reset` on the netlist of the whole block (722,901 cells, 25 macro models) in Icarus:
 every control output of `ck_icn` is known from the first cycle of reset through 64 cycles after
@@ -304,9 +314,13 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   clock edge, so hold repair must still cover its SRAM's clock delay. `ck_swalloc` was not run. `ck_csr`, `ck_eject`, `ck_vcalloc` and `ck_inject`
   are above 40,000 cells and need reduced sizes. The SRAM clocks still pass two clock gates in
   series (the unit's and the macro's own), which costs hold buffers.
-- `make gate-test` passes with the `ck_pwr` netlist only. The `ck_link` netlist's build did not
-  finish in 75 minutes, and the whole block's netlist is too slow in Icarus (0.4 cycles per
-  second) for a traffic test.
+- `make gate-test` covers each unit netlist in its own run, not the whole block at once, which
+  is too slow in both simulators. The flow synthesizes `ck_obuf` and `ck_ibuf` for port X+ only,
+  so the two host outputs and the inputs other than X+ keep their RTL in that test. The
+  library's sequential cells are replaced by the project's models of `DFFHQx4`, `DFFASRHQNx1` and
+  `ICGx1` (`dv/gate/asap7_seq_cells.v`), because Verilator 5.052 builds the library's flop
+  primitives as blocking updates, so an RTL flop on the same edge could take a netlist flop's new
+  value. `make gate-reset` uses the library's own models in Icarus.
 - The cover points, the torus stall probes and `top_power_gates` read internal signal and instance
   names, so a renamed signal breaks those testbench builds. The torus benches are not built with
   coverage.
