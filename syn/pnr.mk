@@ -7,7 +7,8 @@ export DESIGN_NAME     = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
 export VERILOG_FILES   = $(addprefix $(DESIGN_HOME_CK)/,$(shell cat $(DESIGN_HOME_CK)/rtl/ck_icn.f)) \
-                         $(DESIGN_HOME_CK)/syn/asap7_blackbox.sv
+                         $(DESIGN_HOME_CK)/syn/asap7_blackbox.sv \
+                         $(wildcard $(DESIGN_HOME_CK)/syn/pnr_reduced.sv)
 export VERILOG_DEFINES = -D CK_ASAP7_MACROS -D CK_ASAP7_CELLS
 export SDC_FILE        = $(DESIGN_HOME_CK)/syn/constraints.sdc
 
@@ -34,7 +35,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # Units with wide ports get a larger core, so their pins fit around it.
 CORE_UTIL ?= 40
 export CORE_UTILIZATION = $(CORE_UTIL)
-export PLACE_DENSITY    = 0.55
+# PLACE_DENS lowers the placement density of a unit whose logic congests the router locally,
+# because a lower CORE_UTIL alone leaves the cells packed at the same density.
+PLACE_DENS ?= 0.55
+export PLACE_DENSITY    = $(PLACE_DENS)
 export MACRO_PLACE_HALO = 2 2
 # HOLD_MARGIN=-1000 leaves hold unrepaired, so that a run whose hold repair would stop at the
 # flow's buffer limit still ends and the report shows the hold slack it has.
