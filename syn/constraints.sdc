@@ -19,8 +19,9 @@ set_load 4 [all_outputs]
 # UNIT INPUTS
 # Inside the block a unit's inputs come from flops that the block's clock tree clocks with the
 # unit's own, so a unit laid out alone times them from the clock pin of one of its flops at each
-# corner. The block's own ports keep the ideal edge.
-set block_inputs {phy_rx* apb_req* cmd_req* axi_rsp* cpl_rsp*}
+# corner. The PHY is clocked by the same balanced tree and launches phy_rx from its own flops, so
+# phy_rx is timed the same way. The host-side ports of the block keep the ideal edge.
+set block_inputs {apb_req* cmd_req* axi_rsp* cpl_rsp*}
 
 proc first_flop_clock {net_name} {
   set nets [list $net_name]
