@@ -22,7 +22,7 @@ module fakeram7_64x256 (
 endmodule
 
 (* blackbox *)
-module ICGx1_ASAP7_75t_R (
+module ICGx4_ASAP7_75t_R (
     input  logic CLK,
     input  logic ENA,
     input  logic SE,
