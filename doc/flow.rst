@@ -65,6 +65,9 @@ module changed. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) c
 timed in every step after placement. SRAM macros are placed with a 2 um halo. A run takes two
 cores unless ``NUM_CORES`` says otherwise, and ``CORE_UTIL`` (40 % by default) sets the core
 utilisation, which a unit with many pins needs lowered so that its pins fit around the core.
+``PLACE_DENS`` (0.55 by default) sets the placement density. A unit whose logic congests the
+router locally needs it lowered together with ``CORE_UTIL``, because the placer packs the cells
+to that density however large the core is.
 ``HOLD_MARGIN=-1000`` leaves hold unrepaired, so that a run whose hold repair would stop at the
 flow's buffer limit still ends, and the report then fails on hold.
 
@@ -88,7 +91,7 @@ Unit inputs
 Inside ``ck_icn`` most inputs of a unit come from flops of another unit (or from the reset
 synchronizer), and the block's clock tree clocks those flops at about the same insertion delay
 as the unit's own. A unit laid out alone has no such neighbour, and its clock tree puts its own
-flops and macros from about 140 ps (``ck_obuf``) to 565 ps (the replay macro of ``ck_link``)
+flops and macros from about 140 ps (``ck_obuf``) to 490 ps (the replay macro of ``ck_link``)
 after the ideal edge at its clock port (WC). Timed from that ideal edge, the 50 ps minimum input
 delay asks the flow to delay every input by the whole insertion. Inside the block the
 neighbour's own insertion covers that delay, and in a unit run the flow cannot add it within its
@@ -98,9 +101,28 @@ hold buffer limit (by default 20 % of the instances).
 (``-reference_pin``), at each corner, with the same 700 ps maximum and 50 ps minimum delays. The
 flop is the first by name among the flops nearest the clock port (behind the fewest clock gates).
 The maximum delay counts from the same pin, so setup on inputs is checked at least as strictly as
-before. The inputs that are ports of ``ck_icn`` (``phy_rx``, ``apb_req``, ``cmd_req``,
-``axi_rsp`` and ``cpl_rsp``) and every input of ``ck_icn`` itself keep the ideal edge, and so do
-all outputs.
+before. The host-side ports of ``ck_icn`` (``apb_req``, ``cmd_req``, ``axi_rsp`` and
+``cpl_rsp``) and every input of ``ck_icn`` itself keep the ideal edge, and so do all outputs.
+
+The PHY inputs (``phy_rx``) are timed from the reference flop as well. The PHY is synchronous to
+``clk`` and launches ``phy_rx`` from its own flops, which the chip's clock tree balances against
+the flops inside the block, not against the block's clock port. Its launching edge therefore
+arrives with the link's flops, and the 50 ps minimum delay stands for the PHY's own clock to
+output delay. The ideal edge would instead ask the link to delay every PHY bit by its whole
+clock insertion. We measured that in the first ``ck_link`` run of this design (``ce679ee``),
+which still timed ``phy_rx`` from the ideal edge:
+
+- The link's flops were clocked 437 ps to 477 ps (WC) after the port, behind the link's clock
+  gate and six buffer levels.
+- The 288 ``in_word`` flops of the receiver had down to -411 ps of hold slack, and the flops
+  behind ``lock``, ``lp_ack`` and ``wake_det`` down to -349 ps.
+- Hold repair stopped the flow at its buffer limit (``RSZ-0060``) after 3,095 buffers, with
+  -297 ps left. At the rate repair progressed, covering the ideal edge would take roughly 6,000
+  hold buffers per link, about 45 % of its cells.
+
+A layout of the whole block would need the same rule for ``phy_rx``, which the constraints do not
+yet apply when ``ck_icn`` is the top module. They make no difference to ``make synth``, where the
+clock is ideal.
 
 We note some limits of the unit runs:
 
@@ -110,64 +132,96 @@ We note some limits of the unit runs:
 - The reference flop stands for every launching flop in the other units. Skew between that flop
   and the rest of the unit's flops is repaired by the flow like any other hold violation.
 - An SRAM macro's clock passes the macro's own clock gate, and in ``ck_link`` also the unit's
-  gate. It therefore arrives later than the unit's flops, and the flow adds hold buffers on the
-  macro's data, address and enable pins. A wrapper that gates the free-running clock once, with
-  the unit's enable and the access combined, would remove that delay.
+  gate. With the x1 gate cell the replay macro of ``ck_link`` was clocked at 488 ps (WC), after
+  the link's flops, because each gate took about 150 ps to 180 ps. Its 254 data pins had down to
+  -44 ps of hold slack (-6.9 ns in total) before repair. ``ck_clock_gate`` now maps to the x4
+  cell. In a trial on the placed ``ck_link`` of the second run (clock tree synthesis and hold
+  repair only, both cells on the same placement) the x4 cell took the worst hold slack before
+  repair from -44 ps to -29 ps and its total from -6.8 ns to -2.4 ns, cut the hold buffers from
+  1,029 to 898 and raised the worst setup slack from +628 ps to +743 ps. No full layout has been
+  run with the x4 cell. A wrapper that gates the free-running clock once, with the unit's enable
+  and the access combined, would remove the second gate.
 
 Results
 ~~~~~~~
 
-The runs below use the constraints above, except where noted under the table. They ran two at a time on two cores each, on a
-machine that other jobs loaded to about three times its eight cores. Cells are counted without
-fill, tap and decap cells, with hold buffers, and the area includes the macros. Slack is in
-picoseconds, from the extracted layout, or from global-route parasitics where detailed routing
-had not ended.
+The runs below use the constraints above, except where noted under the tables. They ran two or
+three at a time on two cores each, on a machine that other jobs loaded to about three times its
+eight cores. Cells are counted without fill, tap and decap cells, with hold buffers, and the area
+includes the macros. Slack is in picoseconds, from the extracted layout, or from global-route
+parasitics where detailed routing had not ended.
 
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 unit          cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing            result
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 ck_obuf        9,905   1,314.9  45.5 %     386.4     11.3    1081.7      2.9  routed, 0 DRC      pass
-ck_ibuf       18,215   7,772.8  36.4 %      44.1     20.1     663.9      5.4  global route only  not ended
 ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  routed, 0 DRC      pass
 ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass
 ck_xbar       16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
+ck_ibuf       18,314   7,776.2  36.3 %      15.0      5.1     628.1      5.0  global route only  not ended
+ck_link       15,204   3,833.8  26.9 %     621.0     15.8     968.2      5.1  global route only  not ended
+ck_swalloc    34,478   3,458.9  48.7 %    -394.9     13.3     466.7    -17.6  not reached        stopped
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
-The commands were:
+The commands, the design each run was on and the run times were:
 
-=========  ============================================================
-unit       command
-=========  ============================================================
-ck_obuf    ``make pnr UNIT=ck_obuf NUM_CORES=2``
-ck_ibuf    ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``
-ck_pwr     ``make pnr UNIT=ck_pwr NUM_CORES=2``
-ck_xbar    ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``
-=========  ============================================================
+==========  ===================================================================  ===========  =============
+unit        command                                                              design       run time
+==========  ===================================================================  ===========  =============
+ck_obuf     ``make pnr UNIT=ck_obuf NUM_CORES=2``                                earlier      68 min
+ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                 earlier
+ck_xbar     ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``                   ``58b7a99``
+ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``c09d70e``  stopped, 112 min
+ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``5e7785a``  see below
+ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             ``c09d70e``  stopped, 112 min
+==========  ===================================================================  ===========  =============
 
-- The reference flop of ``ck_obuf`` and ``ck_ibuf`` was chosen among the flops without an
-  asynchronous reset (``out_flit[0]`` and ``out_port[0]``). The first ``ck_pwr`` run found no
-  such flop and so timed every input from the ideal edge, as the earlier constraints did. Its
-  results equal those of the earlier run, and the flow added 238 hold buffers. The second run
-  (``ref``) counts flops with an asynchronous reset as well, which is the rule given above. It
-  needed 71 hold buffers, and its setup slack is lower because its inputs are launched from the
-  reference flop, about 100 ps (WC) after the edge.
+- The reference flop of ``ck_obuf`` was chosen among the flops without an asynchronous reset
+  (``out_flit[0]``). The first ``ck_pwr`` run found no such flop and so timed every input from
+  the ideal edge, as the earlier constraints did, and the flow added 238 hold buffers. The second
+  run (``ref``) counts flops with an asynchronous reset as well, which is the rule given above.
+  It needed 71 hold buffers, and its setup slack is lower because its inputs are launched from
+  the reference flop, about 100 ps (WC) after the edge.
 - ``ck_obuf`` passes every check of ``syn/pnr_report.tcl``. The flow added 1,204 hold buffers
   after clock tree synthesis, where the clock reaches the flops 140 ps to 164 ps (WC) after the
   port. The run took 68 minutes, 50 of them in detailed routing.
-- ``ck_ibuf`` (two 256 x 256 macros) needed 1,762 hold buffers after clock tree synthesis, where
-  the clock reaches the flops up to 334 ps (WC) after the port, and hold was met at both corners
-  from then on. Global routing ended with no overflow at 9 % average use. Detailed routing was
-  stopped after 50 minutes and two iterations, with 658 violations left, when these results were
-  due. The worst setup path runs from ``in_flit`` to the
-  ``arrive_bid`` output in the same cycle, which is now launched from the reference flop.
 - ``ck_xbar`` stopped in pin placement at ``CORE_UTIL=25`` and at 18, because its 4,258 pins need
   a core perimeter of 409 um. At 12 it passes every check. It has no flops, so its hold slack is
   that of its ports.
-- ``ck_link`` and ``ck_swalloc`` were not run with these constraints. The last ``ck_link`` run,
-  under the earlier constraints that timed every input from the ideal edge, failed hold at both
-  corners (-546 ps WC, -304 ps BC) and ended global routing with 531 overflows at 19 % average
-  use, so it also needs a lower ``CORE_UTIL``. ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and
-  ``ck_inject`` have not been laid out at reduced sizes.
+- ``ck_ibuf`` on this design needed 1,733 hold buffers after clock tree synthesis and 65 after
+  global routing, which ended with no overflow at 10 % average use. Its worst setup slack (WC)
+  is +15 ps, against +44 ps on the earlier design. Detailed routing ended its first iteration
+  after 79 minutes with 4,966 violations, 2,106 of them end-of-line keep-out on M2 and 741 M2
+  rechecks. The run on the earlier design had 5,054 after its first iteration and 658 after its
+  second, so the count was still falling as expected. This run was stopped in the second
+  iteration, after 90 minutes of routing. The router writes its report only at the end, so the
+  places of the violations were not seen, and we have no sign that the configuration causes them.
+- ``ck_link`` (one 64 x 256 macro) had failed global routing on an earlier design, with 531
+  overflows at 19 % average use at the default ``CORE_UTIL`` of 40 and placement density 0.55.
+  Its 1,280 pins need only about 125 um of core perimeter, so the pins were not the limit and the
+  congestion was local. At ``CORE_UTIL=25`` and ``PLACE_DENS=0.45`` global routing ends with no
+  overflow at 9.4 % average use. Hold repair after clock tree synthesis started from -45 ps at
+  the macro's data pins and added 1,429 buffers, global routing added 7 more, and hold is met at
+  both corners from then on. The first run of this design (``ce679ee``), with ``phy_rx`` still on the ideal
+  edge, stopped in clock tree synthesis at the hold buffer limit (see Unit inputs). Detailed routing
+  was killed twice by the machine running out of memory, at 7.2 GB, while other layouts routed
+  beside it. The third attempt ended its first iteration after 19 minutes with 2,699
+  violations, 792 of them end-of-line keep-out on M2, and was still routing when these results
+  were due. The slack in the table is from global-route parasitics. The run took 14 minutes to
+  global route.
+- ``ck_swalloc`` took 38 minutes to synthesize, most of it in Yosys's resource sharing and ABC.
+  Its worst setup path runs from a ``req`` input to a ``take`` output in the same cycle, through
+  about 1,510 ps of allocator logic (WC, after clock tree synthesis, placement parasitics). With
+  700 ps of input delay from the reference flop (200 ps after the edge) and 700 ps of output
+  delay, the path has -395 ps of slack, and setup repair after clock tree synthesis stays near
+  -339 ps. The unit's split of the cycle, a quarter on each side, does not hold for this path,
+  which inside the block runs from the VC allocator (``vc_req``) through the switch allocator to
+  the output units and credit counters in one cycle, and meets timing in ``make synth``. The run
+  was stopped after 20 minutes of that repair. Its row gives the cells and area after placement
+  and the slack after clock tree synthesis without repair, both from a copy of its placed
+  database.
+- ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` have not been laid out at reduced
+  sizes.
 
 The whole block after synthesis (``make synth``) has the following cells per unit, with macros
 counted as cells and included in the area:
