@@ -87,7 +87,8 @@ foreach corner $::env(CORNERS) {
     set slack($corner,$check) $value
   }
 }
-# Every flop data input and every output must be timed. A pin tied to a constant is not.
+# Every flop data input and every output must be timed. A pin tied to a constant is not, nor is
+# one that the tie cells hold at a constant through logic (a flop bit that is never set).
 proc tied_off {pin} {
   if {[llength [get_ports -quiet [get_full_name $pin]]] > 0} {
     set net [get_nets -quiet [get_full_name $pin]]
@@ -98,7 +99,8 @@ proc tied_off {pin} {
     return 1
   }
   foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
-    if {[string match TIE* [get_property [get_cells -of_objects $driver] ref_name]]} {
+    if {[string match TIE* [get_property [get_cells -of_objects $driver] ref_name]]
+        || [sta::pin_sim_logic_value $driver] in {0 1}} {
       return 1
     }
   }
