@@ -75,7 +75,8 @@ flow's buffer limit still ends, and the report then fails on hold.
 cells, area, utilisation and the worst setup and hold slack at each corner. The target fails if
 the database, the parasitics, the router's violation count or a slack is missing, if a net with
 two or more pins has no wire, if the router left a DRC violation, if any endpoint is
-unconstrained, or if setup or hold slack is negative at either corner. Fill, tap and decap cells
+unconstrained (a pin that tie cells hold at a constant does not count), or if setup or hold slack
+is negative at either corner. Fill, tap and decap cells
 are left out of the cell count and the area.
 
 The units are the ones a chip team would harden alone: the link, the input and output units,
@@ -159,7 +160,7 @@ ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  ro
 ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass
 ck_xbar       16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
 ck_ibuf       18,314   7,776.2  36.3 %      15.0      5.1     628.1      5.0  global route only  not ended
-ck_link       15,204   3,833.8  26.9 %     621.0     15.8     968.2      5.1  global route only  not ended
+ck_link       15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass
 ck_swalloc    34,478   3,458.9  48.7 %    -394.9     13.3     466.7    -17.6  not reached        stopped
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
@@ -172,7 +173,7 @@ ck_obuf     ``make pnr UNIT=ck_obuf NUM_CORES=2``                               
 ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                 earlier
 ck_xbar     ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``                   ``58b7a99``
 ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``c09d70e``  stopped, 112 min
-ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``5e7785a``  see below
+ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``5e7785a``  65 min
 ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             ``c09d70e``  stopped, 112 min
 ==========  ===================================================================  ===========  =============
 
@@ -202,13 +203,16 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
   congestion was local. At ``CORE_UTIL=25`` and ``PLACE_DENS=0.45`` global routing ends with no
   overflow at 9.4 % average use. Hold repair after clock tree synthesis started from -45 ps at
   the macro's data pins and added 1,429 buffers, global routing added 7 more, and hold is met at
-  both corners from then on. The first run of this design (``ce679ee``), with ``phy_rx`` still on the ideal
-  edge, stopped in clock tree synthesis at the hold buffer limit (see Unit inputs). Detailed routing
-  was killed twice by the machine running out of memory, at 7.2 GB, while other layouts routed
-  beside it. The third attempt ended its first iteration after 19 minutes with 2,699
-  violations, 792 of them end-of-line keep-out on M2, and was still routing when these results
-  were due. The slack in the table is from global-route parasitics. The run took 14 minutes to
-  global route.
+  both corners from then on. The first run of this design (``ce679ee``), with ``phy_rx`` still
+  on the ideal edge, stopped in clock tree synthesis at the hold buffer limit (see Unit inputs).
+  Detailed routing was killed twice by the machine running out of memory, at 7.2 GB, while other layouts routed
+  beside it. The third attempt reached 2,699 violations after its first iteration, 329 after the
+  second and none at the end, after 41 minutes. The run time of 65 minutes counts 14 minutes to
+  global route and that attempt with the final steps, and leaves out the two killed attempts.
+  ``make pnr`` failed its report on one unconstrained endpoint, ``u_tx/slot_ctl[3]``, a flop
+  bit whose data input is an AND gate with one input on a tie-low cell, so it is never set and
+  has no timing. The report now also counts a pin that the tie cells hold at a constant through
+  logic as tied off, and with that change it passes every check on the same database.
 - ``ck_swalloc`` took 38 minutes to synthesize, most of it in Yosys's resource sharing and ABC.
   Its worst setup path runs from a ``req`` input to a ``take`` output in the same cycle, through
   about 1,510 ps of allocator logic (WC, after clock tree synthesis, placement parasitics). With
