@@ -122,8 +122,8 @@ which still timed ``phy_rx`` from the ideal edge:
   hold buffers per link, about 45 % of its cells.
 
 A layout of the whole block would need the same rule for ``phy_rx``, which the constraints do not
-yet apply when ``ck_icn`` is the top module. They make no difference to ``make synth``, where the
-clock is ideal.
+yet apply when ``ck_icn`` is the top module. Applying it there would make no difference to
+``make synth``, where the clock is ideal.
 
 We note some limits of the unit runs:
 
