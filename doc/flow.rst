@@ -295,7 +295,8 @@ copies. The netlists are placed as follows:
 - The port of ``ck_ibuf`` enters its route logic, so only input ``XP`` takes the netlist. In
   ``single`` that input of node 0 receives the whole message of node 1 (33 packets).
 
-The netlists contain three sequential cells (``DFFHQx4``, ``DFFASRHQNx1`` and ``ICGx1``).
+The netlists contain three sequential cells (``DFFHQx4``, ``DFFASRHQNx1`` and ``ICGx1``, which
+is ``ICGx4`` in netlists made after the clock gate wrapper moved to it).
 ``dv/gate/asap7_seq_cells.v`` models them with nonblocking updates, and every other cell comes
 from the platform's models. Verilator 5.052 builds the platform's sequential UDPs as blocking
 updates in the active region, so an RTL flop clocked on the same edge can take a netlist flop's

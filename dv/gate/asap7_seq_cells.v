@@ -50,3 +50,19 @@ module ICGx1_ASAP7_75t_R (
   assign GCLK = CLK && enable_latched;
 
 endmodule
+
+module ICGx4_ASAP7_75t_R (
+    output GCLK,
+    input  ENA,
+    input  SE,
+    input  CLK
+);
+
+  ICGx1_ASAP7_75t_R u_icg (
+      .GCLK(GCLK),
+      .ENA (ENA),
+      .SE  (SE),
+      .CLK (CLK)
+  );
+
+endmodule
