@@ -70,6 +70,16 @@ package ck_torus_pkg;
     TRAFFIC_LOAD     // maximum packets, kept offered at the load share
   } ck_torus_traffic_e;
 
+  // DESTINATION PATTERNS
+  typedef enum int {
+    PATTERN_UNIFORM,
+    PATTERN_TORNADO,     // half way round every ring
+    PATTERN_TRANSPOSE,   // x and y swapped
+    PATTERN_COMPLEMENT,  // every coordinate c to k - 1 - c
+    PATTERN_NEIGHBOUR,   // one hop in a random used dimension and direction
+    PATTERN_HOTSPOT      // a share of all messages to one node, the rest uniform
+  } ck_torus_pattern_e;
+
   class ck_torus_env;
     ck_ref_model model;
     int unsigned num_nodes;
@@ -97,6 +107,9 @@ package ck_torus_pkg;
     int unsigned eager_max = 4096;
     int unsigned load_pct = 100;
     int unsigned pwr_idle = 0;  // PWR_IDLE of every node
+    ck_torus_pattern_e pattern = PATTERN_UNIFORM;
+    int unsigned hot_node = 0;
+    int unsigned hot_pct = 25;
     int unsigned sent[MAX_NODES];
     int unsigned outstanding[MAX_NODES][REF_CONNS];
     int next_dest[MAX_NODES];
@@ -408,9 +421,8 @@ package ck_torus_pkg;
         if (tokens[n] > 100 * 64 * 8) tokens[n] = 100 * 64 * 8;
       end
       if (next_dest[n] < 0) begin
-        int unsigned pick;
-        pick = $urandom_range(num_nodes - 2, 0);
-        next_dest[n] = int'(pick >= n ? pick + 1 : pick);
+        next_dest[n] = pattern_dest(n);
+        if (next_dest[n] < 0) return;
         next_bytes[n] = traffic == TRAFFIC_LOAD ? load_length() : random_length();
       end
       if (stopped[next_dest[n]]) begin
@@ -430,6 +442,58 @@ package ck_torus_pkg;
       next_dest[n] = -1;
     endfunction
 
+    // PATTERNS
+    function int unsigned node_at(input int unsigned c[3]);
+      return c[0] + dims[0] * (c[1] + dims[1] * c[2]);
+    endfunction
+
+    function int uniform_dest(input int unsigned n);
+      int unsigned pick;
+      pick = $urandom_range(num_nodes - 2, 0);
+      return int'(pick >= n ? pick + 1 : pick);
+    endfunction
+
+    // Destination of the next message of node n, or -1 where the pattern maps n onto itself
+    // and n sends nothing.
+    function int pattern_dest(input int unsigned n);
+      int unsigned c[3];
+      int unsigned swap;
+      int dest;
+      c = '{n % dims[0], (n / dims[0]) % dims[1], n / (dims[0] * dims[1])};
+      case (pattern)
+        PATTERN_TORNADO: begin
+          for (int d = 0; d < 3; d++) c[d] = (c[d] + dims[d] / 2) % dims[d];
+        end
+        PATTERN_TRANSPOSE: begin
+          swap = c[0];
+          c[0] = c[1];
+          c[1] = swap;
+        end
+        PATTERN_COMPLEMENT: begin
+          for (int d = 0; d < 3; d++) c[d] = dims[d] - 1 - c[d];
+        end
+        PATTERN_NEIGHBOUR: begin
+          int unsigned d;
+          do d = $urandom_range(2, 0); while (dims[d] < 2);
+          c[d] = $urandom_range(1, 0) == 0 ? (c[d] + 1) % dims[d] : (c[d] + dims[d] - 1) % dims[d];
+        end
+        PATTERN_HOTSPOT: begin
+          if (n != hot_node && !stopped[hot_node] && $urandom_range(99, 0) < hot_pct)
+            return int'(hot_node);
+          return uniform_dest(n);
+        end
+        default: return uniform_dest(n);
+      endcase
+      dest = int'(node_at(c));
+      return dest == int'(n) ? -1 : dest;
+    endfunction
+
+    // A node that the pattern maps onto itself
+    function bit silent(input int unsigned n);
+      return pattern inside {PATTERN_TORNADO, PATTERN_TRANSPOSE, PATTERN_COMPLEMENT} &&
+          pattern_dest(n) < 0;
+    endfunction
+
     // Messages to node n not yet taken by their command port, or taken and not yet issued.
     function int unsigned pending_to(input int unsigned n);
       int unsigned count;
@@ -445,7 +509,9 @@ package ck_torus_pkg;
 
     function bit traffic_done();
       if (traffic != TRAFFIC_RANDOM) return 1;
-      for (int n = 0; n < num_nodes; n++) if (!stopped[n] && sent[n] < messages_per_node) return 0;
+      for (int n = 0; n < num_nodes; n++) begin
+        if (!stopped[n] && !silent(n) && sent[n] < messages_per_node) return 0;
+      end
       return 1;
     endfunction
   endclass

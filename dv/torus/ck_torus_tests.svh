@@ -14,6 +14,7 @@ function automatic void configure();
   else if (test == "power") env_h.load_pct = 40;
   if ($value$plusargs("pwr_idle=%d", value)) env_h.pwr_idle = value;
   else if (test == "power") env_h.pwr_idle = 256;
+  configure_pattern();
   if ($test$plusargs("backpressure")) begin
     env_h.host_random   = 1;
     env_h.mem_ready_pct = 50;
@@ -24,6 +25,39 @@ function automatic void configure();
   end
   $display("connections per pair %0d, window %0d, eager up to %0d bytes, messages up to %0d, PWR_IDLE %0d",
            env_h.conns_per_pair, env_h.window, env_h.eager_max, env_h.max_bytes, env_h.pwr_idle);
+endfunction
+
+// Destinations of the random and load traffic. A pattern that the torus cannot take stops the
+// run, so that a row never passes with traffic other than the one it names.
+function automatic void configure_pattern();
+  string name;
+  int unsigned value;
+  if (!$value$plusargs("pattern=%s", name)) name = "uniform";
+  case (name)
+    "uniform": env_h.pattern = PATTERN_UNIFORM;
+    "tornado": env_h.pattern = PATTERN_TORNADO;
+    "transpose": env_h.pattern = PATTERN_TRANSPOSE;
+    "complement": env_h.pattern = PATTERN_COMPLEMENT;
+    "neighbour": env_h.pattern = PATTERN_NEIGHBOUR;
+    "hotspot": env_h.pattern = PATTERN_HOTSPOT;
+    default: $fatal(1, "unknown traffic pattern %s", name);
+  endcase
+  if (env_h.pattern == PATTERN_TRANSPOSE && X != Y)
+    $fatal(1, "transpose traffic needs rings of one size in X and Y, not %0d and %0d", X, Y);
+  if ($value$plusargs("hot_node=%d", value)) env_h.hot_node = value;
+  if ($value$plusargs("hot_pct=%d", value)) env_h.hot_pct = value;
+  if (env_h.hot_node >= N) $fatal(1, "hot node %0d outside the torus", env_h.hot_node);
+  $display("traffic pattern %s%s, %0d of %0d nodes send", env_h.pattern.name(),
+           env_h.pattern == PATTERN_HOTSPOT ?
+               $sformatf(" (%0d %% of messages to node %0d)", env_h.hot_pct, env_h.hot_node) : "",
+           senders(), N);
+endfunction
+
+function automatic int unsigned senders();
+  int unsigned count;
+  count = 0;
+  for (int n = 0; n < N; n++) count += !env_h.silent(n);
+  return count;
 endfunction
 
 task automatic run_test();
@@ -276,6 +310,8 @@ function automatic void breakdown_report(input ck_torus_sample_t first,
   end
 endfunction
 
+real accepted_rate;  // flits per cycle per node of the last window
+
 task automatic measure(input int unsigned cycles, output real share);
   real per_node;
   longint unsigned flits;
@@ -291,6 +327,7 @@ task automatic measure(input int unsigned cycles, output real share);
   flits = model.delivered_flits[0] + model.delivered_flits[1];
   sample(last);
   per_node = real'(flits) / real'(cycles) / real'(N);
+  accepted_rate = per_node;
   share = bisection_channels() == 0 ? 0.0 : per_node / saturation_rate();
   $display("cycles %0d to %0d: %0d flits delivered (%0d request, %0d response), %0.3f flits per cycle per node, %0.1f %% of bisection capacity",
            start, start + cycles, flits, model.delivered_flits[0], model.delivered_flits[1],
@@ -309,7 +346,12 @@ task automatic test_load();
   $display("offered load %0d %% of injection, bisection %0d channels each way, saturation %0.3f flits per cycle per node",
            env_h.load_pct, bisection_channels(), saturation_rate());
   repeat (warmup) @(posedge clk);
-  if (error_one_in == 0) begin
+  if (error_one_in == 0 && env_h.pattern != PATTERN_UNIFORM) begin
+    // The target holds for uniform random traffic only
+    measure(window_cycles, base_share);
+    $display("accepted load under %s traffic: %0.3f flits per cycle per node, %0.1f %% of the uniform random saturation rate, no target",
+             env_h.pattern.name(), accepted_rate, 100.0 * base_share);
+  end else if (error_one_in == 0) begin
     measure(window_cycles, base_share);
     verdict = base_share >= 0.55 ? "met" : "MISSED";
     $display("accepted load: %0.1f %% of bisection capacity, target 55 %% (%s)", 100.0 * base_share,
