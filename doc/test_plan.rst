@@ -19,7 +19,7 @@ with its bench and seed.
      - two nodes on an X ring of two through PHY models, every host port model per node
    * - ``dv/torus``
      - up to 32 ``ck_icn``
-     - any torus up to 4 x 4 x 2, load and error runs
+     - any torus up to 4 x 4 x 2, load, error and traffic pattern runs
    * - ``dv/router``
      - ``ck_router``
      - routing rules, arbitration, latency and throughput of one router
@@ -32,6 +32,195 @@ with its bench and seed.
    * - ``dv/router_alloc``, ``dv/router_unit``, ``dv/crc``
      - allocators, ``ck_ibuf``, the sideword
      - unit checks of the hardest pieces
+
+Torus traffic patterns
+----------------------
+
+Besides uniform random traffic, the torus random and load tests (``+test=random``,
+``+test=load``) can draw destinations from a fixed pattern, chosen with ``+pattern=``. Every
+destination is computed from the sending node's coordinates ``(x, y, z)`` and the ring sizes
+``(kx, ky, kz)``. A node that a pattern maps onto itself sends nothing, and the random test then
+waits only for the nodes that send. The bench keeps every check of the uniform runs: each message
+is delivered once with the reference model's data, ordered packets and completions keep their
+order per connection, and the message and progress watchdogs fail a run that stops moving.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - ``+pattern=``
+     - destination of node ``(x, y, z)``
+     - nodes that send nothing
+   * - ``uniform``
+     - any other node, drawn uniformly (the default)
+     - none
+   * - ``tornado``
+     - ``(x + kx/2, y + ky/2, z + kz/2)``, each mod its ring, with ``k/2`` rounded down
+     - none
+   * - ``transpose``
+     - ``(y, x, z)``, only where ``kx = ky`` (otherwise the run stops with an error)
+     - the diagonal, ``x = y``
+   * - ``complement``
+     - ``(kx - 1 - x, ky - 1 - y, kz - 1 - z)``
+     - the centre of odd rings
+   * - ``neighbour``
+     - one hop in a used dimension and direction, drawn per message
+     - none
+   * - ``hotspot``
+     - node ``+hot_node=`` (0 by default) for ``+hot_pct=`` % of the messages (25 by default),
+       otherwise uniform
+     - none
+
+On an even ring the tornado offset is exactly half the ring, so dimension-order routing sends the
+nodes of even coordinate in the + direction and those of odd coordinate in the - direction, and
+adaptive packets may take either. On a ring of two, tornado and complement give the same
+destinations.
+
+The short rows of ``dv/torus/tests.list`` (``torus_<size>_<pattern>_*``) run every pattern in
+ordered and adaptive mode on 3 x 3 x 1, 2 x 2 x 2 and 4 x 2 x 1 tori, with several seeds and with
+``+backpressure``, so that the hosts' memories and completion ports stall and packets back up into
+the network. The random rows send a fixed number of mixed messages per node. The load rows keep
+every node's command port full with maximum packets for a warm-up and a measured window, and then
+drain. Each row takes under two minutes. ``dv/torus/long.list`` has one load row per pattern on the
+4 x 4 x 2 torus in adaptive mode with always-ready hosts (``torus_432_<pattern>_load``), run by
+``make torus``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 24
+
+   * - pattern
+     - rows of ``dv/torus/tests.list``
+     - row of ``dv/torus/long.list``
+   * - tornado
+     - ``torus_331_tornado_random``, ``torus_331_tornado_random_rdv``,
+       ``torus_421_tornado_random_rdv``, ``torus_421_tornado_load``,
+       ``torus_421_tornado_load_rdv``
+     - ``torus_432_tornado_load``
+   * - transpose
+     - ``torus_331_transpose_random``, ``torus_222_transpose_random``,
+       ``torus_222_transpose_random_rdv``, ``torus_331_transpose_load``,
+       ``torus_331_transpose_load_rdv``
+     - ``torus_432_transpose_load``
+   * - complement
+     - ``torus_331_complement_random``, ``torus_222_complement_random_rdv``,
+       ``torus_421_complement_random_rdv``, ``torus_421_complement_load``,
+       ``torus_421_complement_load_rdv``
+     - ``torus_432_complement_load``
+   * - neighbour
+     - ``torus_331_neighbour_random``, ``torus_222_neighbour_random_rdv``,
+       ``torus_421_neighbour_random_rdv``, ``torus_421_neighbour_load``,
+       ``torus_421_neighbour_load_rdv``
+     - ``torus_432_neighbour_load``
+   * - hot spot
+     - ``torus_331_hotspot_random``, ``torus_222_hotspot_random_rdv``,
+       ``torus_421_hotspot_random_rdv``, ``torus_421_hotspot_load``,
+       ``torus_421_hotspot_load_rdv``
+     - ``torus_432_hotspot_load``
+
+Rows ending in ``_rdv`` run in adaptive mode, where long messages go by rendezvous, and the others
+in ordered mode. The random rows send 48 messages per sending node, and the load rows measure
+6,000 cycles after 2,000 of warm-up, with one connection per node pair and a window of 8.
+
+Accepted load per pattern
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The accepted load of a pattern is counted as in the torus throughput measurement of the
+specification, as flits delivered per cycle per node, and is shown beside the uniform random
+saturation rate of the 4 x 4 x 2 torus (1.9375 flits per cycle per node). The 55 % target holds
+for uniform random traffic only, so these figures have no target. We ran the long rows on the
+design of this branch, 17,000 cycles after 3,000 of warm-up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - flits per cycle per node
+     - share of the uniform saturation rate
+     - adaptive drops to escape
+     - cycles
+     - run time
+   * - ``torus_432_tornado_load``
+     - 0.655
+     - 33.8 %
+     - 5,674
+     - 27,959
+     - 305 s
+   * - ``torus_432_transpose_load``
+     - 0.668 (24 nodes send)
+     - 34.5 %
+     - 1,324
+     - 26,759
+     - 281 s
+   * - ``torus_432_complement_load``
+     - 0.551
+     - 28.4 %
+     - 6,842
+     - 28,859
+     - 231 s
+   * - ``torus_432_neighbour_load``
+     - 0.960
+     - 49.5 %
+     - 1,562
+     - 27,959
+     - 306 s
+   * - ``torus_432_hotspot_load``
+     - 0.216
+     - 11.1 %
+     - 1,993
+     - 66,959
+     - 557 s
+
+Every row delivered every message once and in order, and every drop to escape found the
+downstream escape buffer empty. Under the hot spot the busiest host outputs carried 0.59 and 0.53
+flits per cycle, together about one payload flit per cycle, which is what the node's one AXI write
+channel takes. The command ports of the senders were stalled in 99.8 % of the cycles, because a
+command waits in its queue until its connection's window has room, so the traffic to other nodes
+slowed as well, and the drain after the window took 44,000 cycles. The run times are wall-clock
+seconds on the shared machine at a load average of about 16.
+
+The short rows ran with ``python3 scripts/run_tests.py --jobs 2 --tests 'torus_'``, together
+with the other torus rows, on the current design, and all 25 passed. Under back-pressure the
+hosts limit the accepted load of the load rows, so those figures show how far each pattern was
+pushed, not what the network can carry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pattern
+     - rows passed
+     - longest row
+     - load row, ordered
+     - load row, adaptive
+   * - tornado
+     - 5 of 5
+     - 42 s
+     - 0.807 (4 x 2 x 1)
+     - 0.571 (4 x 2 x 1)
+   * - transpose
+     - 5 of 5
+     - 25 s
+     - 0.521 (3 x 3 x 1)
+     - 0.600 (3 x 3 x 1)
+   * - complement
+     - 5 of 5
+     - 30 s
+     - 0.777 (4 x 2 x 1)
+     - 0.674 (4 x 2 x 1)
+   * - neighbour
+     - 5 of 5
+     - 29 s
+     - 0.630 (4 x 2 x 1)
+     - 0.654 (4 x 2 x 1)
+   * - hot spot
+     - 5 of 5
+     - 43 s
+     - 0.528 (4 x 2 x 1)
+     - 0.541 (4 x 2 x 1)
+
+The load figures are flits per cycle per node over the 6,000-cycle window. Every adaptive row
+dropped packets to escape (from 74 to 2,387 drops per row), each time into an empty escape buffer.
+We have not checked that these rows catch a planted routing or injection fault.
 
 Coverage
 --------
