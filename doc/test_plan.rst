@@ -220,7 +220,17 @@ pushed, not what the network can carry.
 
 The load figures are flits per cycle per node over the 6,000-cycle window. Every adaptive row
 dropped packets to escape (from 74 to 2,387 drops per row), each time into an empty escape buffer.
-We have not checked that these rows catch a planted routing or injection fault.
+We ran two planted faults of ``dv/mutants/mutants.tsv`` against five adaptive rows
+(``torus_222_complement_random_rdv``, ``torus_421_tornado_random_rdv`` and the adaptive load rows of
+tornado, complement and hot spot) with ``python3 scripts/mutants.py find``.
+
+- M05, which inverts the test for a packet going straight on in ``ck_route``, was caught by all
+  five rows, because the escape monitor saw packets enter an escape ring with one free credit.
+- M16, which lets escape VCs count against the shared pool in the credit rules, was caught by none
+  of them. It only makes the sender more cautious, so it is seen at the ports of one router
+  (``router_adaptive_vc``) and not as a loss, misorder or deadlock in the torus.
+
+No planted fault in the injection side has been run against these rows.
 
 Coverage
 --------
