@@ -226,9 +226,9 @@ tornado, complement and hot spot) with ``python3 scripts/mutants.py find``.
 
 - M05, which inverts the test for a packet going straight on in ``ck_route``, was caught by all
   five rows, because the escape monitor saw packets enter an escape ring with one free credit.
-- M16, which lets escape VCs count against the shared pool in the credit rules, was caught by none
-  of them. It only makes the sender more cautious, so it is seen at the ports of one router
-  (``router_adaptive_vc``) and not as a loss, misorder or deadlock in the torus.
+- M16, which turns ``!ESCAPE[vc] && over_reserve[vc]`` in the credit rules into an or, was caught
+  by none of them. Its listed test, ``router_adaptive_vc``, catches it at the ports of one router,
+  so this fault is not seen as a loss, misorder or deadlock in these torus runs.
 
 No planted fault in the injection side has been run against these rows.
 
