@@ -188,6 +188,94 @@ others                   7,363       873.5
 total                  700,734   150,841.7
 ==========  =========  =======  ==========
 
+Reduced sizes
+~~~~~~~~~~~~~
+
+``ck_inject``, ``ck_eject``, ``ck_vcalloc`` and ``ck_csr`` are past 40,000 cells at full size.
+On this machine a layout must also stay under about 35,000 cells, because 60,000 cells take
+18 GB. ``syn/pnr_reduced.sv`` holds one layout top for each of them. A top instantiates the
+unchanged unit with its own configuration, which keeps every pipeline stage, every kind of
+table and every datapath width and lowers only table depths and counts. The tops keep the
+unit's port names, so ``syn/constraints.sdc`` times their inputs exactly as it times the unit's.
+A top is laid out like a unit, for example:
+
+.. code-block:: none
+
+   make pnr UNIT=ck_csr_reduced NUM_CORES=2
+
+The configurations and their cells after synthesis in the layout flow are:
+
+==================  ===================================================  =======  =======
+top                 configuration (full size in parentheses)             full     reduced
+==================  ===================================================  =======  =======
+ck_inject_reduced   4 send connections (64), 4 transfer entries (64),    159,559   37,645
+                    2 descriptors per command queue (8)
+ck_eject_reduced    64 tracker entries (256), 4 receive connections      104,291   36,258
+                    (64), 4 write bursts in flight (8)
+ck_csr_reduced      4 send and 4 receive connections (64 each)            50,920   27,053
+ck_vcalloc_reduced  input port 0 of 8                                     78,066    9,989
+==================  ===================================================  =======  =======
+
+The full-size figures are those of ``make synth``. We chose the smallest counts that still
+exercise each structure, and we note what does not scale:
+
+- ``ck_inject`` keeps its four command queues, because the queue number is two bits wide, and
+  its limit of 8 reads, because the staging RAM must stay 64 x 256 to map to its macro. The
+  message table, the transfer table, the per-connection sequence and window state and the
+  queue depth shrink. The rest is fixed by the packet format and the host ports: the packet
+  cutter and read stage (14,233 cells, with 2,514 flops in its packet and message FIFOs), the
+  send stage (2,692 cells) and the two credit counters (2,905 cells). The unit therefore stays
+  above 35,000 cells at its smallest configuration.
+- ``ck_eject`` keeps 64 tracker entries, because a smaller tracker RAM has no macro and
+  ``ck_ram_1rw`` stops with an error. At 64 entries the tracker state takes 10,930 cells and the
+  write path 11,002 (its 256-bit beat FIFOs do not scale). Each receive connection costs about
+  660 cells (measured between 16 and 4 connections), so fewer connections cannot bring the unit
+  far below 35,000 cells.
+- ``ck_csr`` is mostly its 109 event counters (24,424 cells), which are set by the links and
+  ports. Only the two connection tables shrink.
+- ``ck_vcalloc`` has no table to scale. Its size is set by 8 input ports of 10 VCs, each with a
+  head and a second bid and its own choice of output VC. The top ties the bids, grants and
+  arrivals of input ports 1 to 7 low and is synthesized flat (``SYNTH_HIERARCHICAL=0``), so
+  only the logic of input port 0 is kept, against the full output state. Eight such slices
+  make the unit, and they differ only in the parity of the port number. Note that each output
+  state bit drives one slice instead of eight, so the fanout on those inputs is lower than in
+  the unit. Synthesized hierarchically, the top keeps all of ``ck_vcalloc`` (79,371 cells),
+  because constants do not cross a kept module boundary.
+
+The runs were made one at a time on two cores, beside two other layouts, on a machine loaded
+to about twice its eight cores. Cells and area are counted as in the table of full-size units
+above, and slack is in picoseconds.
+
+==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
+top                 cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing             result
+==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
+ck_vcalloc_reduced  10,615   1,110.2  42.0 %     701.5     17.2    1038.4      2.4  routed, 0 DRC       pass
+ck_csr_reduced      33,516   4,207.9  45.4 %     625.4     26.7    1007.4      5.0  global route only   not ended
+==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
+
+The commands and run times, from the start of synthesis to the end of the report, were:
+
+==================  =====================================================================  ===============
+top                 command                                                                run time
+==================  =====================================================================  ===============
+ck_vcalloc_reduced  ``make pnr UNIT=ck_vcalloc_reduced NUM_CORES=2 SYNTH_HIERARCHICAL=0``  62 min
+ck_csr_reduced      ``make pnr UNIT=ck_csr_reduced NUM_CORES=2``                           75 min, stopped
+==================  =====================================================================  ===============
+
+- ``ck_vcalloc_reduced`` passes every check of ``syn/pnr_report.tcl``. The flow added 44 hold
+  buffers after clock tree synthesis. Global routing ended without overflow at 25 % average
+  use, and detailed routing took 48 minutes and five iterations (4,575 violations after the
+  first, none after the last), with a peak of 3.8 GB. The run was made on the tops of commit
+  ``0cd5ef3``, whose two lint comments were added after its synthesis.
+- ``ck_csr_reduced`` (commit ``0cd5ef3``) needed 2,287 hold buffers after clock tree synthesis,
+  and hold was met at both corners through global routing, which ended without overflow at 17 %
+  average use. Its figures above are from global-route parasitics. Detailed routing ended its
+  first iteration with 7,721 violations 36 minutes after it started and used up to 9.0 GB. It
+  was stopped 48 minutes after it started, halfway through its second iteration with 5,599
+  violations, when these results were due.
+- ``ck_eject_reduced`` and ``ck_inject_reduced`` were synthesized but not laid out. They are
+  above 35,000 cells at their smallest configurations, and no layout slot was left for them.
+
 Gate-level simulation
 ---------------------
 
