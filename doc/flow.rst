@@ -84,7 +84,7 @@ the two allocators, the crossbar, the interface units, the registers and the pow
 ``ck_router`` and ``ck_icn`` are not laid out whole. We start with the small units and those
 that repeat (eight input units, eight output units, six links), because one run of each covers
 most of the block's area. ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are past
-40,000 cells each and would have to be laid out at reduced sizes.
+40,000 cells each and are laid out at reduced sizes (see Reduced sizes).
 
 Unit inputs
 ~~~~~~~~~~~
@@ -224,8 +224,7 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
   was stopped after 20 minutes of that repair. Its row gives the cells and area after placement
   and the slack after clock tree synthesis without repair, both from a copy of its placed
   database.
-- ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` have not been laid out at reduced
-  sizes.
+- ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
 The whole block after synthesis (``make synth``) has the following cells per unit, with macros
 counted as cells and included in the area:
