@@ -273,7 +273,8 @@ ck_csr_reduced      4 send and 4 receive connections (64 each)            50,920
 ck_vcalloc_reduced  input port 0 of 8                                     78,066    9,989
 ==================  ===================================================  =======  =======
 
-The full-size figures are those of ``make synth``. We chose the smallest counts that still
+The tops take their configurations from one function, ``ck_reduced_cfg``, which changes only
+the fields in the table. The full-size figures are those of ``make synth``. We chose the smallest counts that still
 exercise each structure, and we note what does not scale:
 
 - ``ck_inject`` keeps its four command queues, because the queue number is two bits wide, and

@@ -1,34 +1,44 @@
 // Layout tops of the units past 40,000 cells, at reduced table sizes or one input port.
 
+// CONFIGURATIONS
+package ck_reduced_pkg;
+  import ck_pkg::*;
+
+  function automatic ck_cfg_t ck_reduced_cfg(input int unsigned send_conns,
+                                             input int unsigned recv_conns,
+                                             input int unsigned tracker_entries,
+                                             input int unsigned xfer_entries,
+                                             input int unsigned cmd_queue_depth,
+                                             input int unsigned axi_max_writes);
+    ck_cfg_t cfg;
+    cfg                 = CK_CFG_DEFAULT;
+    cfg.send_conns      = send_conns;
+    cfg.recv_conns      = recv_conns;
+    cfg.tracker_entries = tracker_entries;
+    cfg.xfer_entries    = xfer_entries;
+    cfg.cmd_queue_depth = cmd_queue_depth;
+    cfg.axi_max_writes  = axi_max_writes;
+    return cfg;
+  endfunction
+
+endpackage
+
 // INJECTION SIDE
-// Send connections and the transfer table go from 64 to 16 and each command queue from 8 to 4
+// Send connections and the transfer table go from 64 to 4 and each command queue from 8 to 2
 // descriptors. The read limit stays at 8, because the staging RAM must stay 64 x 256 to map to
 // its macro.
 module ck_inject_reduced
   import ck_pkg::*;
+  import ck_reduced_pkg::*;
 #(
-    localparam ck_cfg_t CFG = '{
-        num_ports: 8,
-        num_links: 6,
-        num_vcs: 10,
-        max_payload: 8,
-        ibuf_flits: 192,
-        ibuf_credits: 21,
-        vc_reserve: 1,
-        esc_reserve: 2,
-        eject_credits: 4,
-        out_fifo_depth: 4,
-        replay_depth: 64,
-        tracker_entries: 256,
-        send_conns: 4,
-        recv_conns: 64,
-        max_window: 16,
-        cmd_queues: 4,
-        cmd_queue_depth: 2,
-        xfer_entries: 4,
-        axi_max_reads: 8,
-        axi_max_writes: 8
-    }
+    localparam ck_cfg_t CFG = ck_reduced_cfg(
+        .send_conns(4),
+        .recv_conns(64),
+        .tracker_entries(256),
+        .xfer_entries(4),
+        .cmd_queue_depth(2),
+        .axi_max_writes(8)
+    )
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -91,32 +101,19 @@ endmodule
 
 // EJECTION SIDE
 // The tracker goes from 256 to 64 entries, which maps its RAM to the 64 x 256 macro, and the
-// receive connections from 64 to 16.
+// receive connections from 64 to 4, and write bursts in flight from 8 to 4.
 module ck_eject_reduced
   import ck_pkg::*;
+  import ck_reduced_pkg::*;
 #(
-    localparam ck_cfg_t CFG = '{
-        num_ports: 8,
-        num_links: 6,
-        num_vcs: 10,
-        max_payload: 8,
-        ibuf_flits: 192,
-        ibuf_credits: 21,
-        vc_reserve: 1,
-        esc_reserve: 2,
-        eject_credits: 4,
-        out_fifo_depth: 4,
-        replay_depth: 64,
-        tracker_entries: 64,
-        send_conns: 64,
-        recv_conns: 4,
-        max_window: 16,
-        cmd_queues: 4,
-        cmd_queue_depth: 8,
-        xfer_entries: 64,
-        axi_max_reads: 8,
-        axi_max_writes: 4
-    }
+    localparam ck_cfg_t CFG = ck_reduced_cfg(
+        .send_conns(64),
+        .recv_conns(4),
+        .tracker_entries(64),
+        .xfer_entries(64),
+        .cmd_queue_depth(8),
+        .axi_max_writes(4)
+    )
 ) (
     input  logic                                                             clk,
     input  logic                                                             rst_n,
@@ -178,33 +175,20 @@ module ck_eject_reduced
 endmodule
 
 // REGISTERS
-// Send and receive connection tables go from 64 to 16 entries each. The counters are fixed by
+// Send and receive connection tables go from 64 to 4 entries each. The counters are fixed by
 // the ports and links.
 module ck_csr_reduced
   import ck_pkg::*;
+  import ck_reduced_pkg::*;
 #(
-    localparam ck_cfg_t CFG = '{
-        num_ports: 8,
-        num_links: 6,
-        num_vcs: 10,
-        max_payload: 8,
-        ibuf_flits: 192,
-        ibuf_credits: 21,
-        vc_reserve: 1,
-        esc_reserve: 2,
-        eject_credits: 4,
-        out_fifo_depth: 4,
-        replay_depth: 64,
-        tracker_entries: 256,
-        send_conns: 4,
-        recv_conns: 4,
-        max_window: 16,
-        cmd_queues: 4,
-        cmd_queue_depth: 8,
-        xfer_entries: 64,
-        axi_max_reads: 8,
-        axi_max_writes: 8
-    }
+    localparam ck_cfg_t CFG = ck_reduced_cfg(
+        .send_conns(4),
+        .recv_conns(4),
+        .tracker_entries(256),
+        .xfer_entries(64),
+        .cmd_queue_depth(8),
+        .axi_max_writes(8)
+    )
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
