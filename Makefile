@@ -122,7 +122,7 @@ gate-test-%: $(BUILD)/pnr/results/asap7/%/base/1_2_yosys.v
 	fi
 	start=$$(date +%s); \
 	timeout $(GATE_BUILD_LIMIT) verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  -Werror-MODDUP --timescale 1ns/1ps --x-assign unique --x-initial unique -j 2 \
+	  -Werror-MODDUP +define+CK_GATE_$* --timescale 1ns/1ps --x-assign unique --x-initial unique -j 2 \
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module ck_top_tb +incdir+dv/common \
 	  dv/gate/gate_test.vlt $(GATE_RTL) $(GATE_SOURCES) $(SRAM_MODELS) $(GATE_CELL_MODELS) --Mdir $(GATE)/$*/obj -o sim \
 	  > $(GATE)/$*/build.log 2>&1; status=$$?; build=$$(( $$(date +%s) - start )); \

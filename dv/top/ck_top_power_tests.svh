@@ -17,14 +17,28 @@
   // allocators (8), ck_inject (9), ck_eject (10), link cores (11, 12), replay SRAM sleep (13, 14,
   // counted as cycles awake), idle counters of the watched ports (15 to 18), the allocators' idle
   // counter (19), power events (20) and the APB read register (21).
+// The gate-level test replaces ck_pwr by its netlist, which has no gated_clk nets, so the power
+// manager's gates are not watched there. That test runs only the single transfer.
+`ifdef CK_GATE_ck_pwr
+`define CK_TOP_POWER_MANAGER(NODE_INDEX, DUT)
+`else
+`define CK_TOP_POWER_MANAGER(NODE_INDEX, DUT)                                                   \
+  for (genvar k = 0; k < 4; k++) begin : g_power_idle_``NODE_INDEX                              \
+    always @(posedge DUT.u_pwr.g_idle[POWER_PORTS[k]].u_idle_gate.gated_clk)                    \
+      if (power_count) power_edges[NODE_INDEX][15+k]++;                                         \
+  end                                                                                           \
+  always @(posedge DUT.u_pwr.u_alloc_gate.gated_clk)                                            \
+    if (power_count) power_edges[NODE_INDEX][19]++;                                             \
+  always @(posedge DUT.u_pwr.u_evt_gate.gated_clk)                                              \
+    if (power_count) power_edges[NODE_INDEX][20]++;
+`endif
+
 `define CK_TOP_POWER_NODE(NODE_INDEX, DUT)                                                      \
   for (genvar k = 0; k < 4; k++) begin : g_power_port_``NODE_INDEX                              \
     always @(posedge DUT.u_router.g_gate[POWER_PORTS[k]].u_in_gate.gated_clk)                   \
       if (power_count) power_edges[NODE_INDEX][k]++;                                            \
     always @(posedge DUT.u_router.g_gate[POWER_PORTS[k]].u_out_gate.gated_clk)                  \
       if (power_count) power_edges[NODE_INDEX][4+k]++;                                          \
-    always @(posedge DUT.u_pwr.g_idle[POWER_PORTS[k]].u_idle_gate.gated_clk)                    \
-      if (power_count) power_edges[NODE_INDEX][15+k]++;                                         \
   end                                                                                           \
   for (genvar l = 0; l < 2; l++) begin : g_power_link_``NODE_INDEX                              \
     always @(posedge DUT.g_link[l].u_link.core_clk)                                             \
@@ -45,10 +59,7 @@
   always @(posedge DUT.u_router.alloc_clk) if (power_count) power_edges[NODE_INDEX][8]++;       \
   always @(posedge DUT.inject_clk) if (power_count) power_edges[NODE_INDEX][9]++;               \
   always @(posedge DUT.eject_clk) if (power_count) power_edges[NODE_INDEX][10]++;               \
-  always @(posedge DUT.u_pwr.u_alloc_gate.gated_clk)                                            \
-    if (power_count) power_edges[NODE_INDEX][19]++;                                             \
-  always @(posedge DUT.u_pwr.u_evt_gate.gated_clk)                                              \
-    if (power_count) power_edges[NODE_INDEX][20]++;                                             \
+  `CK_TOP_POWER_MANAGER(NODE_INDEX, DUT)                                                        \
   always @(posedge DUT.u_csr.u_read_gate.gated_clk)                                             \
     if (power_count) power_edges[NODE_INDEX][21]++;                                             \
   always @(posedge clk) begin                                                                   \
