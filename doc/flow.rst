@@ -159,7 +159,7 @@ ck_obuf        9,905   1,314.9  45.5 %     386.4     11.3    1081.7      2.9  ro
 ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  routed, 0 DRC      pass
 ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass
 ck_xbar       16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
-ck_ibuf       18,314   7,776.2  36.3 %      15.0      5.1     628.1      5.0  global route only  not ended
+ck_ibuf       18,454   7,798.0  36.4 %      62.4     -6.0     694.0    -15.9  routed, 0 DRC      fails hold
 ck_link       15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass
 ck_swalloc    34,478   3,458.9  48.7 %    -394.9     13.3     466.7    -17.6  not reached        stopped
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
@@ -172,7 +172,7 @@ unit        command                                                             
 ck_obuf     ``make pnr UNIT=ck_obuf NUM_CORES=2``                                earlier      68 min
 ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                 earlier
 ck_xbar     ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``                   ``58b7a99``
-ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``c09d70e``  stopped, 112 min
+ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``af3cdad``  about 95 min
 ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``5e7785a``  65 min
 ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             ``c09d70e``  stopped, 112 min
 ==========  ===================================================================  ===========  =============
@@ -189,14 +189,16 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
 - ``ck_xbar`` stopped in pin placement at ``CORE_UTIL=25`` and at 18, because its 4,258 pins need
   a core perimeter of 409 um. At 12 it passes every check. It has no flops, so its hold slack is
   that of its ports.
-- ``ck_ibuf`` on this design needed 1,733 hold buffers after clock tree synthesis and 65 after
-  global routing, which ended with no overflow at 10 % average use. Its worst setup slack (WC)
-  is +15 ps, against +44 ps on the earlier design. Detailed routing ended its first iteration
-  after 79 minutes with 4,966 violations, 2,106 of them end-of-line keep-out on M2 and 741 M2
-  rechecks. The run on the earlier design had 5,054 after its first iteration and 658 after its
-  second, so the count was still falling as expected. This run was stopped in the second
-  iteration, after 90 minutes of routing. The router writes its report only at the end, so the
-  places of the violations were not seen, and we have no sign that the configuration causes them.
+- ``ck_ibuf`` (two 256 x 256 macros) was first run on ``c09d70e``. It needed 1,733 hold buffers
+  after clock tree synthesis and 65 after global routing, which ended with no overflow at 10 %
+  average use, and detailed routing ended its first iteration after 79 minutes with 4,966
+  violations, 2,106 of them end-of-line keep-out on M2. That run was stopped in its second
+  iteration. The run of ``af3cdad`` (the same ``ck_ibuf``, with the x4 clock gate cell), on a
+  less loaded machine, routed to no violation and no unrouted net and meets setup at both
+  corners, but its report fails on hold after detailed routing, by 6.0 ps (WC) and 15.9 ps (BC).
+  Hold was repaired with the default 5 ps margin on global-route parasitics, and the detailed
+  route's parasitics took that away. A run from clock tree synthesis with ``HOLD_MARGIN=30`` was
+  started on the same placement and had not ended when these results were due.
 - ``ck_link`` (one 64 x 256 macro) had failed global routing on an earlier design, with 531
   overflows at 19 % average use at the default ``CORE_UTIL`` of 40 and placement density 0.55.
   Its 1,280 pins need only about 125 um of core perimeter, so the pins were not the limit and the

@@ -80,7 +80,7 @@ lays out one unit at a time. What is missing or missed is under Known issues.
 | folder | contents |
 |---|---|
 | `rtl/` | the design, `rtl/ck_icn.f` lists it in compile order; `rtl/lint_waivers.vlt` holds every lint waiver with its reason |
-| `dv/` | testbenches: `dv/router`, `dv/link`, `dv/top` (two nodes), `dv/torus` (any torus up to 4 x 4 x 2) and unit benches; bus-functional models and the reference model in `dv/common`; cover points in `dv/cover`; proof harnesses in `dv/formal`; gate-level benches and SRAM models in `dv/gate`; rumur models in `dv/model`; the planted-fault table in `dv/mutants` |
+| `dv/` | testbenches: `dv/router`, `dv/link`, `dv/top` (two nodes), `dv/torus` (any torus up to 4 x 4 x 2, uniform and adversarial traffic) and unit benches; bus-functional models and the reference model in `dv/common`; cover points in `dv/cover`; proof harnesses in `dv/formal`; gate-level benches and SRAM models in `dv/gate`; rumur models in `dv/model`; the planted-fault table in `dv/mutants` |
 | `doc/` | `interface.rst` (ports, formats, protocol, registers), `registers.rst`, `design_review.rst`, `test_plan.rst` (cover points), `flow.rst` (synthesis, layout, gate-level and power flow) |
 | `sw/` | `ck_icn_regs.h`, the register header for software |
 | `syn/` | Yosys elaboration script, flow configurations for synthesis and layout, constraints, timing, layout report and power scripts, macro declarations |
@@ -124,8 +124,9 @@ timing processes take gcc too long to optimize.
 | rumur models of link retry, credits and low power | no error | no error in six runs (0.96 M to 7.1 M states) | `make model` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
 | 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.3 % over 190,000 cycles (47.2 % on the design before the allocation split), no loss, duplication or deadlock; over 17,000 cycles 48.4 % (47.7 % before the current allocation rules), ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
-| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 1.4 % on the design before the allocation split (47.3 % without and 46.6 % with errors, 100,000-cycle windows, same seed); not rerun since | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +373.6 ps (700,734 cells, 150,842 um2); -11.7 ps on the design before the command queue head register | `make synth` |
+| 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
+| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | no loss: 47.6 % without and 48.0 % with errors (100,000-cycle windows, same seed, 83 words with injected errors), a gain of 1.0 % that is drift between windows | `make torus` (`torus_432_load_errors`) |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +410.8 ps (700,630 cells, 150,820 um2); +373.6 ps on the design before the clock gate wrapper moved to the x4 cell | `make synth` |
 | idle power over power under load | at most 10 % | 28.5 % (20.30 mW load, 5.78 mW idle); 28.6 % on the design before the send side's table change | `make power` |
 | idle power of the standard cells alone over power under load | none set | 12.6 % (2.55 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 13.2 % (2.68 mW), same run | `make power` |
@@ -137,45 +138,53 @@ Cells, area and worst setup slack per unit, from `make synth` of this design:
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| `ck_inject` | 159,559 | 24,061 | +421 | 0 |
-| `ck_ibuf` (8) | 122,694 | 59,528 | +766 | 0 |
-| `ck_eject` | 104,291 | 16,913 | +496 | 0 |
-| `ck_vcalloc` | 78,066 | 8,269 | +540 | 0 |
-| `ck_link` (6) | 73,877 | 21,156 | +1,519 | 0 |
-| `ck_obuf` (8) | 63,647 | 8,962 | +498 | 0 |
-| `ck_csr` | 50,920 | 6,687 | +827 | 0 |
-| `ck_swalloc` | 27,059 | 2,878 | +883 | 0 |
-| `ck_xbar` | 13,258 | 1,515 | +1,224 (path through it) | 0 |
-| `ck_router` wiring and clock gates | 4,343 | 535 | +374 | 0 |
-| `ck_pwr` | 1,470 | 198 | +1,703 | 0 |
-| `ck_icn` wiring, reset synchronizer | 1,550 | 141 | +374 | 0 |
-| total | 700,734 | 150,842 | +374 | |
+| `ck_inject` | 157,867 | 23,863 | +414 | 0 |
+| `ck_ibuf` (8) | 123,145 | 59,562 | +795 | 0 |
+| `ck_eject` | 106,740 | 17,074 | +654 | 0 |
+| `ck_vcalloc` | 78,488 | 8,341 | +471 | 0 |
+| `ck_link` (6) | 74,387 | 21,205 | +1,591 | 0 |
+| `ck_obuf` (8) | 61,801 | 8,866 | +593 | 0 |
+| `ck_csr` | 50,965 | 6,692 | +822 | 0 |
+| `ck_swalloc` | 26,482 | 2,813 | +911 | 0 |
+| `ck_xbar` | 13,258 | 1,515 | +1,261 (path through it) | 0 |
+| `ck_router` wiring and clock gates | 4,414 | 543 | +419 | 0 |
+| `ck_pwr` | 1,533 | 205 | +1,723 | 0 |
+| `ck_icn` wiring, reset synchronizer | 1,550 | 141 | +411 | 0 |
+| total | 700,630 | 150,820 | +411 | |
 
-Units laid out by `make pnr UNIT=name` (full size, ASAP7, corners WC and BC, 2,777 ps). The
-`ck_obuf` and `ck_ibuf` runs are on the design with the split allocation pipeline, before this
-release's changes to `ck_ibuf`. Inputs that come from other units are timed from the clock pin of
-one of the unit's own flops (see `doc/flow.rst`).
+Units laid out by `make pnr UNIT=name` (ASAP7, corners WC and BC, 2,777 ps), at full size or,
+past 40,000 cells, through the reduced-size tops of `syn/pnr_reduced.sv`. Inputs that come from
+other units and the PHY inputs are timed from the clock pin of one of the unit's own flops (see
+`doc/flow.rst`, which also gives each run's command, design and run time).
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | result |
 |---|---|---|---|---|---|---|
-| `ck_pwr` | 1,704 | 213 | 45 % | +579 / +980 | +16 / +2.6 | routed, no DRC violation, report passes |
-| `ck_obuf` | 9,905 | 1,315 | 46 % | +386 / +1,082 | +11 / +2.9 | routed, no DRC violation, report passes |
-| `ck_ibuf` | 18,215 | 7,773 | 36 % | +44 / +664 | +20 / +5.4 | global route without overflow; detailed route stopped after 50 minutes with 658 violations left |
-| `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, this design, because its 4,258 pins need the perimeter) |
+| `ck_pwr` | 1,704 | 213 | 45 % | +579 / +980 | +16 / +2.6 | routed, no DRC violation, report passes (earlier design) |
+| `ck_obuf` | 9,905 | 1,315 | 46 % | +386 / +1,082 | +11 / +2.9 | routed, no DRC violation, report passes (earlier design) |
+| `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
+| `ck_link` | 15,204 | 3,834 | 27 % | +738 / +1,034 | +4.2 / +1.0 | routed, no DRC violation, report passes (`CORE_UTIL=25 PLACE_DENS=0.45`, x1 clock gate cell) |
+| `ck_ibuf` | 18,454 | 7,798 | 36 % | +62 / +694 | -6.0 / -15.9 | routed, no DRC violation, fails hold after routing (`CORE_UTIL=35`) |
+| `ck_swalloc` | 34,478 | 3,459 | 49 % | -395 / +467 | +13 / -18 | fails setup on `req` to `take` in one cycle (-339 ps after repair); stopped before routing |
+| `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
+| `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left |
+| `ck_eject_reduced`, `ck_inject_reduced` | 36,258, 37,645 after synthesis | | | | | not run, above the 35,000 cells this machine routes beside other jobs |
 
 `make gate-test` runs the two-node top-level test `single` (8 KB each way) once per unit, with
 the unit's synthesized netlist in place of its RTL in both nodes, the platform's combinational
 cell models, the project's SRAM models and the project's models of the three sequential cells the
 netlists use (see Known issues). Every run ends with TEST PASSED after 1,958 cycles.
 
-| unit | netlist from the layout flow's synthesis | instances per node on the netlist | build | run | result |
+| unit | netlist from the layout flow's synthesis of this design | instances per node on the netlist | build | run | result |
 |---|---|---|---|---|---|
-| `ck_pwr` | 1,413 cells | 1 of 1 | 235 s | 2 s | pass |
-| `ck_obuf` | 8,228 cells | 6 of 8 (the link outputs) | 323 s | 4 s | pass |
-| `ck_xbar` | 13,389 cells | 1 of 1 | 323 s | 3 s | pass |
-| `ck_swalloc` | 26,610 cells | 1 of 1 | 280 s | 4 s | pass |
-| `ck_ibuf` | 15,180 cells, 2 macros | 1 of 8 (input X+) | 321 s | 2 s | pass |
-| `ck_link` | 12,292 cells, 1 macro | 6 of 6 | 539 s | 3 s | pass |
+| `ck_pwr` | 1,665 cells | 1 of 1 | 94 s | 2 s | pass |
+| `ck_obuf` | 8,228 cells | 6 of 8 (the link outputs) | 409 s | 4 s | pass |
+| `ck_xbar` | 13,389 cells | 1 of 1 | 314 s | 3 s | pass |
+| `ck_swalloc` | 26,610 cells | 1 of 1 | 268 s | 3 s | pass |
+| `ck_ibuf` | 15,180 cells, 2 macros | 1 of 8 (input X+) | 136 s | 2 s | pass |
+| `ck_link` | 12,292 cells, 1 macro | 6 of 6 | 241 s | 2 s | pass |
+
+The top bench leaves out its probes of the power manager's clock gates when the `ck_pwr`
+netlist replaces the RTL, because the netlist has no such nets, and only `single` runs there.
 
 `make gate-reset` on the netlist of the whole block (722,901 cells, 25 macro models) in Icarus:
 every control output of `ck_icn` is known from the first cycle of reset through 64 cycles after
@@ -225,55 +234,76 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   largest idle contributors are the 16 input buffer macros (2.06 mW), the 6 replay macros
   (0.77 mW), logic of the send side's credit counters (0.29 mW, with no toggling input in the
   simulation, not explained), the 2 staging macros of `ck_inject` (0.26 mW) and the output units'
-  FIFO registers (0.26 mW). The host bits of the power manager's low-power state are named
-  differently in simulation and netlist, so the host output units' clock gates may show open in
-  the report although the simulation shows them stopped. The power manager's idle counters
-  (183 flops) and the APB slave (about 80 flops) run on the free clock. Standard-cell leakage
+  FIFO registers (0.26 mW). The power manager's idle counters, low-power flags and event
+  registers and the APB read register now sit behind clock gates (216 flops of the netlist).
+  The router event register of `ck_csr` (24 flops) still runs on the free clock, because the
+  router's events arrive too late in the cycle to form a gate enable. Standard-cell leakage
   is about 1.57 mW, led by the input buffers' logic, `ck_vcalloc`, the send side's message table
   and the receive side's message logic. The send side's transfer table and command queues no
   longer keep copies of message fields, which took `ck_inject` from 174,217 to 159,559 cells but
   changed idle power by less than 0.1 mW.
 - The 4 x 4 x 2 torus accepts 47.3 % of bisection capacity at full offered load against the target
-  of 55 % (`make torus`, 190,000 cycles; 47.2 % before the allocation split). One AXI read and one write beat per cycle
-  per node cap this message mix at 58.9 %, and in the short run below the nodes read in only
-  81.6 % of cycles. The stall probes (`+breakdown`, set in `torus_432_load_short` and `make
-  torus`) split the cycles in which a head packet waits at a router input as below, in % of
-  cycles and as the mean over the 32 nodes of `torus_432_load_short` (48.0 % accepted over 17,000
-  cycles, before the allocation change). An input that is sending is joined to an output and
-  reads a flit, so those cycles cost nothing. They are about 30 points of the 62 to 69 % in which
-  the router's stall counter sees a link input hold a packet without a grant.
+  of 55 % (`make torus`, 190,000 cycles, this design). One AXI read and one write beat per cycle
+  per node cap this message mix at 58.9 %, and the nodes read in only 80.4 % of cycles. The
+  stall probes (`+breakdown`, set in `torus_432_load_short` and `make torus`) split the cycles
+  in which a head packet waits at a router input as below, in % of cycles and as the mean over
+  the 32 nodes of that run. An input that is sending is joined to an output and reads a flit,
+  so those cycles cost nothing.
 
   | input | head waiting | granted | sending | joined, no read | no output VC | lost allocation | output joined elsewhere | output held elsewhere | hold rule | clock off | other |
   |---|---|---|---|---|---|---|---|---|---|---|---|
-  | X+ | 74.4 | 5.9 | 32.6 | 5.6 | 8.9 | 0.7 | 17.9 | 0.2 | 0.8 | 0.0 | 1.8 |
-  | X- | 75.5 | 5.9 | 32.7 | 5.4 | 10.1 | 0.7 | 17.7 | 0.2 | 0.8 | 0.0 | 1.9 |
-  | Y+ | 70.7 | 5.8 | 30.7 | 5.9 | 6.3 | 0.7 | 18.3 | 0.2 | 0.8 | 0.0 | 1.9 |
-  | Y- | 68.6 | 5.8 | 29.9 | 6.2 | 5.6 | 0.7 | 17.8 | 0.2 | 0.8 | 0.0 | 1.7 |
-  | Z+ | 32.1 | 3.2 | 8.7 | 3.1 | 2.8 | 0.4 | 12.9 | 0.2 | 0.2 | 0.0 | 0.5 |
-  | Z- | 31.4 | 2.7 | 8.4 | 3.3 | 2.3 | 0.4 | 13.4 | 0.2 | 0.2 | 0.0 | 0.4 |
-  | H0 | 49.7 | 5.7 | 16.3 | 0.0 | 17.1 | 0.5 | 7.2 | 0.4 | 0.1 | 0.0 | 2.4 |
-  | H1 | 54.2 | 5.7 | 17.4 | 0.0 | 20.0 | 0.5 | 7.4 | 0.4 | 0.1 | 0.0 | 2.6 |
+  | X+ | 78.1 | 5.8 | 33.5 | 5.2 | 10.5 | 0.9 | 18.8 | 0.5 | 0.3 | 0.0 | 2.6 |
+  | X- | 79.1 | 5.8 | 33.3 | 5.3 | 11.5 | 0.9 | 18.8 | 0.5 | 0.3 | 0.0 | 2.7 |
+  | Y+ | 74.4 | 5.8 | 31.8 | 5.9 | 7.2 | 0.9 | 19.5 | 0.6 | 0.3 | 0.0 | 2.5 |
+  | Y- | 74.7 | 5.8 | 32.2 | 6.0 | 6.9 | 0.9 | 19.5 | 0.6 | 0.3 | 0.0 | 2.6 |
+  | Z+ | 35.2 | 2.9 | 9.2 | 2.4 | 4.1 | 0.7 | 14.1 | 0.7 | 0.0 | 0.0 | 1.1 |
+  | Z- | 34.9 | 2.9 | 9.0 | 2.5 | 3.9 | 0.7 | 14.2 | 0.7 | 0.0 | 0.0 | 1.0 |
+  | H0 | 55.3 | 5.6 | 19.5 | 0.0 | 18.4 | 0.6 | 8.3 | 0.3 | 0.1 | 0.0 | 2.6 |
+  | H1 | 58.5 | 5.7 | 20.3 | 0.0 | 20.5 | 0.6 | 8.3 | 0.3 | 0.1 | 0.0 | 2.7 |
 
   - The hold rule, lost allocations, held outputs and clock gating together cost under 2 % of
     cycles at every input. The largest loss is a head whose output is joined to another input
-    while no other VC of its input can bid for a free output (13 to 18 % on the link inputs).
+    while no other VC of its input can bid for a free output (14 to 20 % of cycles on the link
+    inputs).
   - Heads without an output VC are mostly ordered packets waiting for a dateline VC credit, 0.25
-    to 0.30 per X input and 0.29 to 0.33 per host input in every cycle. Every credit wait found
+    to 0.28 per X input and 0.30 to 0.34 per host input in every cycle, and adaptive packets
+    waiting for an adaptive VC credit (0.15 to 0.19 per X and Y input). Every credit wait found
     room for a maximum packet in the downstream input buffer and never all 21 packet slots in use,
     so the waits come from the split of the credits between VCs and from credits in flight, not
-    from one-flit packets filling the buffer.
-  - Two rule changes aimed at these losses raised `torus_432_load_short` from 47.7 % to 48.4 %:
-    the other VCs of an input may bid while the output it holds waits for a late flit, and an
-    adaptive packet prefers the productive port whose link has fewer packets outstanding. The
-    hold rule then costs 0.2 % of cycles and held outputs 0.6 %, but heads whose only output is
-    joined to another input still wait in 17.6 % of cycles on the link inputs (18.6 to 20.0 % on
-    X and Y), and dateline credit waits are unchanged (0.28 per X input per cycle). Between 0.8
-    and 4.5 % of adaptive hops drop to escape. `torus_432_ordered_short` gave 31.4 %, 1.5 points
-    below the rules before, on one seed.
-  - The first hop backs up into the interface. A packet waits for a host input credit in 21 % of
-    cycles and no AXI read is outstanding in 17 %. The z = 1 layer injects 0.85 flits per cycle
-    against 1.01 on z = 0, and waits for host input credits in 29 % of cycles against 13 %.
-    Of the adaptive hops, 3.9 % drop to escape.
+    from one-flit packets filling the buffer. Of the adaptive hops, 3.6 % drop to escape.
+  - The first hop backs up into the interface. With a probe in the send side, no AXI read beat
+    arrives in about 20 % of cycles of `torus_432_load_short` (mean over the nodes): the send
+    side's queue of 8 packets is full in 15.4 % of cycles, 14.8 % with its head packet waiting
+    for a host input credit, the staging buffer is full in 1.5 %, an RTS is being cut in 1.4 %
+    and read data is on its way in 1.2 %. A full window, message table or tracker and a wait for
+    CTS take no measurable share. Because that queue is shared by both host ports, a host input
+    short of credits also holds up packets for the other port (about 11 % of cycles on each).
+  - A first attempt landed two rules, by which the other VCs of an input may bid while the output
+    it holds waits for a late flit, and an adaptive packet prefers the productive port whose link
+    has fewer packets outstanding. They moved `make torus` from 47.2 % to 47.3 %.
+  - The second attempt at this target measured the changes below on `torus_432_load_short` (seed
+    12, and seed 15 where the result was close) and landed none of them. On the design that
+    lands the row gives 47.2 % on seed 12 and 46.4 % on seed 15, so the spread between seeds is
+    as large as any change measured.
+
+    | change | seed 12 | seed 15 | what moved |
+    |---|---|---|---|
+    | adaptive bid prefers a free output, then downstream room | 47.5 % | 45.3 % | output joined elsewhere 16.7 to 15.7 % of link-input cycles |
+    | a second packet bids while its head has no output VC | 47.4 % | 47.3 % | breaks the starvation bound proof (`ck_swalloc_bound.prove` fails at step 49) |
+    | both of the above | 48.0 % | 45.8 % | ordered row 31.4 to 32.6 % |
+    | adaptive VCs leave two pool slots to the other VCs | 46.4 % | | dateline waits fall by a third, adaptive waits treble, escape drops 4.0 to 8.6 % |
+    | at most four pool slots per VC | 42.2 % | | injection 0.914 to 0.817 flits per cycle |
+    | send side: one packet queue per host port and one for DATA, a staging block per packet | 46.9 % | | heads without an output VC at the router's host inputs 19 to 31 % of cycles; ordered row 32.7 % |
+
+    The interface change removed the blocking between host ports but moved the wait into the
+    router's host inputs, which then wait on dateline and adaptive credits downstream. The loss
+    therefore lies in the network. Each input buffer is credited in 21 slots of one maximum
+    packet each, whatever the packet's length, with one slot reserved per VC and two per escape
+    VC, so 8 VCs share a pool of 9 slots. Admitting packets by their length in flits, with the
+    same reservations, would let short packets use the rest of the 192 flits, and that is the
+    next change to measure. The lower
+    injection of the z = 1 layer is not built into the rules, because it reverses under small
+    rule changes. Ordered traffic never uses the second dateline VC on a Z ring of two.
 - `torus_432_errors_short` cannot show the loss under errors. At one error in 100,000 words its
   error window sees 6 to 10 errors, each costing one replay on one link, which is far less than
   the change between two windows without errors. With windows of 6,000 and 8,000 cycles after
@@ -282,7 +312,13 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   after 5,000 give a loss of 1.6 %, where the same run with no error injected gives a loss of
   1.4 %. That run takes 50,000 cycles, about 10 minutes at 82 cycles per second, so the row keeps
   its windows and checks only that errors are replayed without loss, duplication or reordering.
-  The 1.4 % loss of `make torus` is of the same size as this drift between windows.
+  In `make torus` on this design the window with errors (83 words with injected errors, 2,201
+  words replayed) accepted 48.0 % against 47.6 % in the window before it without errors, a gain
+  of 1.0 %, so there too the drift between windows is larger than the cost of the errors.
+- Under a hot spot (`torus_432_hotspot_load`, a quarter of the messages to one node) every
+  sender's command port is stalled in 99.8 % of cycles, because a command waits at the head of
+  its queue until its connection's window has room, so traffic to the other nodes slows as well
+  (0.216 flits per cycle per node accepted).
 - The torus testbench numbers messages at acceptance, the specification at issue. The two agree
   because no torus test resets a connection with commands still queued.
 - Because VC requests are formed from the previous cycle's credits, a bid for an output waits one
@@ -308,17 +344,29 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   not proved against `ck_vcalloc`. The input buffer proofs are bounded at 8 and 9 steps, because the ninth step
   of the slot proof did not finish in several minutes. Link recovery after an ACK timeout, a
   repeated NAK or a keepalive is not covered, because those timers run 128 to 256 cycles.
-- `make pnr` passes for `ck_pwr`, `ck_obuf` and `ck_xbar` only. `ck_ibuf` met hold and setup at both corners
-  through global route, but its detailed route was stopped with 658 violations left. `ck_link` was
-  not rerun and still needs a lower `CORE_UTIL` for its congestion; its PHY inputs keep the ideal
-  clock edge, so hold repair must still cover its SRAM's clock delay. `ck_swalloc` was not run. `ck_csr`, `ck_eject`, `ck_vcalloc` and `ck_inject`
-  are above 40,000 cells and need reduced sizes. The SRAM clocks still pass two clock gates in
-  series (the unit's and the macro's own), which costs hold buffers.
+- `make pnr` passes for `ck_pwr`, `ck_obuf`, `ck_xbar`, `ck_link` and the reduced `ck_vcalloc`
+  only, so release 1.0 is not named. `ck_ibuf` routes with no DRC violation and meets setup, but misses
+  hold after detailed routing by 6.0 ps (WC) and 15.9 ps (BC), because hold was repaired with a
+  5 ps margin on global-route parasitics. `ck_swalloc` fails setup by 339 ps after
+  repair on its path from a `req` input to a `take` output, because the unit run gives 700 ps to
+  the logic on each side while the allocator logic takes about 1,510 ps after placement. Inside
+  the block the same path runs from the VC allocator's grant register through the switch
+  allocator to the output units' credit counters and `ck_router`'s counters in one cycle, and it
+  is among the block's worst paths in `make synth` (+419 ps before placement), so a layout of the whole
+  router would likely fail it too. The fix is a register on that path in the RTL. `ck_csr_reduced`
+  did not finish detailed routing, and `ck_eject` and `ck_inject` stay above 36,000 cells at
+  their smallest configurations (their fixed beat FIFOs, packet cutter and tracker of 64, the
+  smallest that maps to a macro), which this machine cannot route beside other jobs. The reduced
+  `ck_vcalloc` keeps one input port's logic of eight against the full output state, so the
+  fanout on its inputs is lower than in the unit. The reduced tops were not simulated. `ck_pwr`
+  and `ck_obuf` were laid out on earlier designs, `ck_link` with the x1 clock gate cell that the
+  wrapper no longer uses, so `ck_ibuf` is the only unit laid out with the x4 cell. The SRAM clocks still pass
+  two clock gates in series (the unit's and the macro's own).
 - `make gate-test` covers each unit netlist in its own run, not the whole block at once, which
   is too slow in both simulators. The flow synthesizes `ck_obuf` and `ck_ibuf` for port X+ only,
   so the two host outputs and the inputs other than X+ keep their RTL in that test. The
-  library's sequential cells are replaced by the project's models of `DFFHQx4`, `DFFASRHQNx1` and
-  `ICGx1` (`dv/gate/asap7_seq_cells.v`), because Verilator 5.052 builds the library's flop
+  library's sequential cells are replaced by the project's models of `DFFHQx4`, `DFFASRHQNx1`,
+  `ICGx1` and `ICGx4` (`dv/gate/asap7_seq_cells.v`), because Verilator 5.052 builds the library's flop
   primitives as blocking updates, so an RTL flop on the same edge could take a netlist flop's new
   value. `make gate-reset` uses the library's own models in Icarus.
 - The cover points, the torus stall probes and `top_power_gates` read internal signal and instance
