@@ -27,6 +27,7 @@ module ck_inject_tb;
   int unsigned                         eager_max;
   bit                                  all_windows_full;  // every connection gets window 16
   bit                                  gated;  // unit clocked through a gate opened by idle
+  bit                                  resp_to_h0;  // responses to send all leave on H0
 
   // DUT
   logic                                clk;
@@ -755,6 +756,20 @@ module ck_inject_tb;
     end
   endfunction
 
+  // PACKET EVENTS
+  // Every header at the host inputs must be counted once by the pkt_injected event.
+  longint unsigned headers_seen;
+  longint unsigned headers_counted;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        headers_seen += longint'(inj_valid[h] && inj_flit[h].head);
+      end
+      headers_counted += longint'(evt.pkt_injected);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -802,6 +817,10 @@ module ck_inject_tb;
         r.tracker = TRACKER_W'($urandom);
         r.xfer = XFER_W'($urandom);
         r.dst = '{x: 5'($urandom % 4), y: 5'($urandom % 4), z: 5'($urandom % 2)};
+        if (resp_to_h0) begin
+          r.dst.x[0] = ^{route_cfg.here.x[0], route_cfg.here.y[0], route_cfg.here.z[0],
+                         r.dst.y[0], r.dst.z[0]};
+        end
         r.conn = CONN_W'($urandom);
         r.gen = GEN_W'($urandom);
         r.seq = MSG_SEQ_W'($urandom);
@@ -986,6 +1005,8 @@ module ck_inject_tb;
     end
     completions = 0;
     expected_completions = 0;
+    headers_seen = 0;
+    headers_counted = 0;
     clear_transfers();
     repeat (4) begin
       @(posedge clk);
@@ -1192,6 +1213,14 @@ module ck_inject_tb;
     end
   endtask
 
+  // RTS on H1 and responses on H0 leave together, two headers a cycle for a long stretch.
+  task automatic header_burst();
+    for (int i = 0; i < num_msgs; i++) begin
+      add_msg(i % 4, (i % 2) ? 2 : 1, 64'h100_0000 + 64'h1000 * i, 64'hB000_0000 + 64'h1000 * i,
+              512);
+    end
+  endtask
+
   // A CTS of the old generation, shown again after its connection was reset.
   function automatic void stale_cts(input int unsigned id, input int unsigned extra);
     answer_t a;
@@ -1267,6 +1296,9 @@ module ck_inject_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed";
     gated = $test$plusargs("gated");
+    resp_to_h0 = 1'b0;
+    headers_seen = 0;
+    headers_counted = 0;
     void'($urandom(seed));
     read_latency = 1;
     ar_ready_percent = 100;
@@ -1423,6 +1455,18 @@ module ck_inject_tb;
         send_resp_percent = 30;
         resp_to_send = 80;
       end
+      "header_burst": begin
+        adaptive = 1;
+        eager_max = 256;
+        read_latency = 4;
+        credit_delay_max = 0;
+        resp_delay_max = 20;
+        send_resp_percent = 100;
+        resp_to_send = 64;
+        resp_to_h0 = 1'b1;
+        all_windows_full = 1;
+        num_msgs = 40;
+      end
       "sconn_reset_data": begin
         adaptive = 1;
         eager_max = 1024;
@@ -1492,6 +1536,7 @@ module ck_inject_tb;
       "rdv_late": rdv_late();
       "rdv_throughput": rdv_throughput();
       "sconn_reset_data": sconn_reset_data();
+      "header_burst": header_burst();
       "idle_reset": idle_reset();
       "responses": ;
       "latency": add_msg(0, 1, 64'h4_0000, 64'h9000_0000, 256);
@@ -1526,6 +1571,9 @@ module ck_inject_tb;
     end
 
     foreach (port_pkt[h]) if (port_pkt[h].active) fail("packet left unfinished");
+    $display("headers at the host inputs: %0d, counted as pkt_injected: %0d", headers_seen,
+             headers_counted);
+    if (headers_seen != headers_counted) fail("pkt_injected does not count every header");
     if (cts_drop_seen != cts_drop_expect)
       fail($sformatf("%0d CTS dropped and counted, expected %0d", cts_drop_seen, cts_drop_expect));
     foreach (msgs[i]) if (!msgs[i].completed) fail($sformatf("message %0d never completed", i));

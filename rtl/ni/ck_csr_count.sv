@@ -189,7 +189,7 @@ module ck_csr_count
     end
     ni_count_inc = '0;
     ni_count_inc[0] = {1'b0, inject_evt_q.cmd_error};
-    ni_count_inc[1] = {1'b0, inject_evt_q.pkt_injected};
+    ni_count_inc[1] = inject_evt_q.pkt_injected;
     ni_count_inc[2] = {1'b0, inject_evt_q.read_error};
     ni_count_inc[3] = {1'b0, inject_evt_q.timeout};
     ni_count_inc[4] = eject_evt_q.pkt_ejected;

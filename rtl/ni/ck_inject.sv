@@ -387,7 +387,7 @@ module ck_inject
     idle && !cmd_req.valid && !resp_valid && !rx_resp_valid && !sconn_reset |=> idle);
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    idle |-> inj_valid == '0 && !axi_req.ar_valid && !scpl_valid && !evt.pkt_injected
+    idle |-> inj_valid == '0 && !axi_req.ar_valid && !scpl_valid && evt.pkt_injected == '0
         && !evt.timeout && !evt.cts_drop && !evt.read_error);
 `endif
 

@@ -38,7 +38,7 @@ module ck_inject_send
     output logic                                        rts_sent_valid,
     output logic          [    XFER_W-1:0]              rts_sent_entry,
     output logic                                        payload_done,    // tail flit injected
-    output logic                                        pkt_injected,
+    output logic          [           1:0]              pkt_injected,
     output logic                                        idle
 );
 
@@ -276,26 +276,14 @@ module ck_inject_send
   assign payload_done   = out_valid && out_tail;
 
   // PACKET EVENTS
-  // Two headers can leave in one cycle, so the event pulses are spread over later cycles.
-  logic [2:0] event_backlog;
-  logic [1:0] headers;
-  logic [3:0] backlog_sum;
-
-  assign headers = 2'(rsp_pop) + 2'(pkt_ready);
-  assign backlog_sum = 4'(event_backlog) + 4'(headers) - 4'(event_backlog != '0);
-
+  // Two headers can leave in one cycle, so the event is a count. It is registered, because the
+  // header choice settles late in the cycle.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_backlog <= '0;
-    end else begin
-      event_backlog <= backlog_sum > 4'd7 ? 3'd7 : backlog_sum[2:0];
-    end
+    if (!rst_n) pkt_injected <= '0;
+    else pkt_injected <= 2'(rsp_pop) + 2'(pkt_ready);
   end
 
-  assign pkt_injected = event_backlog != '0;
-
-  assign idle = !rsp_valid && !current.valid && !out_valid && port_busy == '0
-      && event_backlog == '0;
+  assign idle = !rsp_valid && !current.valid && !out_valid && port_busy == '0 && pkt_injected == '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -600,11 +600,11 @@ package ck_pkg;
   } ck_router_evt_t;
 
   typedef struct packed {
-    logic cmd_error;     // command refused at acceptance
-    logic pkt_injected;
-    logic read_error;    // AXI read beat with an error response
-    logic timeout;       // send message timed out
-    logic cts_drop;      // CTS matching no waiting transfer
+    logic       cmd_error;     // command refused at acceptance
+    logic [1:0] pkt_injected;  // headers sent to the host inputs, 0 to 2
+    logic       read_error;    // AXI read beat with an error response
+    logic       timeout;       // send message timed out
+    logic       cts_drop;      // CTS matching no waiting transfer
   } ck_inject_evt_t;
 
   typedef struct packed {
