@@ -1221,6 +1221,27 @@ module ck_inject_tb;
     end
   endtask
 
+  // A short transfer on connection 2 is reset in the cycle after its last DATA packet is cut,
+  // while DATA of a long transfer on connection 3 is cut behind it. The short one completes with
+  // TIMEOUT once its own last packet has been injected.
+  int cut_msg = -1;
+
+  task automatic rdv_cut_queued();
+    add_msg(0, 3, 64'h100_0000, 64'hB000_0000, 16384);
+    cut_msg = msgs.size();
+    add_msg(1, 2, 64'h200_0000, 64'hB100_0000, 512);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && cut_msg >= 0 && msgs[cut_msg].rts_seen && u_dut.u_fetch.data_done
+        && u_dut.u_fetch.data_head.entry == XFER_W'(msgs[cut_msg].xfer)
+        && u_dut.u_fetch.data_head.pkt_idx == u_dut.u_fetch.data_head.last_idx) begin
+      conn_reset_at.push_back(cycle + 1);
+      conn_reset_conn.push_back(msgs[cut_msg].conn);
+      cut_msg = -1;
+    end
+  end
+
   // A CTS of the old generation, shown again after its connection was reset.
   function automatic void stale_cts(input int unsigned id, input int unsigned extra);
     answer_t a;
@@ -1455,6 +1476,13 @@ module ck_inject_tb;
         send_resp_percent = 30;
         resp_to_send = 80;
       end
+      "rdv_cut_queued": begin
+        adaptive = 1;
+        eager_max = 256;
+        read_latency = 8;
+        credit_delay_max = 0;
+        resp_delay_max = 2;
+      end
       "header_burst": begin
         adaptive = 1;
         eager_max = 256;
@@ -1537,6 +1565,7 @@ module ck_inject_tb;
       "rdv_throughput": rdv_throughput();
       "sconn_reset_data": sconn_reset_data();
       "header_burst": header_burst();
+      "rdv_cut_queued": rdv_cut_queued();
       "idle_reset": idle_reset();
       "responses": ;
       "latency": add_msg(0, 1, 64'h4_0000, 64'h9000_0000, 256);

@@ -437,12 +437,15 @@ module ck_inject_msg
           entry_cts[e]   <= 1'b1;
           entry_timed[e] <= 1'b0;
         end
+        // A drain also ends once the transfer's own last packet has been injected, because its
+        // earlier packets have left by then. Otherwise the entry could complete and be freed while
+        // packets of other transfers, cut after its last one, still hold its drain open.
         if (xfer_stop[e] && !entry_drain[e]) entry_stop[e] <= 1'b1;
         if (entry_stop[e] && !xfer_active[e]) begin
           entry_stop[e]  <= 1'b0;
-          entry_drain[e] <= 1'b1;
+          entry_drain[e] <= !entry_sent[e] && !(sent_valid && sent_entry == XFER_W'(e));
         end
-        if (entry_drain[e] && entry_mark[e] == done_count) begin
+        if (entry_drain[e] && (entry_mark[e] == done_count || entry_sent[e])) begin
           entry_drain[e] <= 1'b0;
           entry_sent[e]  <= 1'b1;
         end
