@@ -205,7 +205,8 @@ module ck_eject_tb;
         idle_cycles++;
         if (ej_credit != '0) fail("idle high with a credit return on ej_credit");
         if (evt != '0) fail("idle high with an event pulse");
-        if (axi_req.aw_valid || axi_req.w_valid || aw_queue.size() != 0 || b_due.size() != 0)
+        if (axi_req.aw_valid || axi_req.w_valid || aw_queue.size() != 0 || w_queue.size() != 0
+            || b_due.size() != 0)
           fail("idle high with a write outstanding");
         if (resp_valid || cpl_req.valid || rx_resp_valid)
           fail("idle high with a response or completion");
@@ -376,8 +377,14 @@ module ck_eject_tb;
   endtask
 
   // AXI WRITE SLAVE
+  // Write data may arrive ahead of its address, as AXI4 allows, and waits here for it. With
+  // aw_waits_w the slave takes an address only together with the first beat of its burst, so
+  // it waits for WVALID before AWREADY and for AWVALID before WREADY, as AXI4 also allows.
   logic [7:0] memory[longint unsigned];
   ck_axi_ax_t aw_queue[$];
+  ck_axi_w_t w_queue[$];
+  bit aw_waits_w = 1'b0;
+  int aw_open = 0;  // addresses taken whose bursts still take beats
   int w_beat = 0;
   longint unsigned b_due[$];
   logic [1:0] b_resp[$];
@@ -391,6 +398,10 @@ module ck_eject_tb;
     axi_rsp          = '0;
     axi_rsp.aw_ready = aw_ready_q;
     axi_rsp.w_ready  = w_ready_q;
+    if (aw_waits_w) begin
+      axi_rsp.aw_ready = aw_ready_q && w_ready_q && axi_req.w_valid && aw_open == 0;
+      axi_rsp.w_ready  = w_ready_q && (aw_open != 0 || (axi_req.aw_valid && axi_rsp.aw_ready));
+    end
     axi_rsp.b_valid  = b_valid_q;
     axi_rsp.b.resp   = b_resp_q;
   end
@@ -403,31 +414,31 @@ module ck_eject_tb;
       b_resp_q   <= '0;
     end else begin
       if (axi_req.aw_valid && axi_rsp.aw_ready) aw_queue.push_back(axi_req.aw);
-      if (axi_req.w_valid && axi_rsp.w_ready) begin
-        if (aw_queue.size() == 0) begin
-          fail("W beat before its AW");
+      if (axi_req.w_valid && axi_rsp.w_ready) w_queue.push_back(axi_req.w);
+      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+        longint unsigned address;
+        ck_axi_w_t beat;
+        beat = w_queue.pop_front();
+        address = aw_queue[0].addr + 32 * w_beat;
+        if (aw_queue[0].size != 3'd5 || aw_queue[0].burst != AXI_BURST_INCR)
+          fail("AW size or burst type");
+        if ((aw_queue[0].addr & 'hFFF) + 32 * (aw_queue[0].len + 1) > 4096)
+          fail($sformatf("burst at %h crosses 4 KB", aw_queue[0].addr));
+        for (int k = 0; k < 32; k++) begin
+          if (beat.strb[k]) memory[address+k] = beat.data[8*k+:8];
+        end
+        if (beat.last != (w_beat == aw_queue[0].len)) fail("WLAST on the wrong beat");
+        if (beat.last) begin
+          b_due.push_back(cycle + b_latency + urand(4));
+          b_resp.push_back(error_bursts.exists(aw_queue[0].addr
+                           ) ? error_bursts[aw_queue[0].addr] : AXI_RESP_OKAY);
+          void'(aw_queue.pop_front());
+          w_beat = 0;
         end else begin
-          longint unsigned address;
-          address = aw_queue[0].addr + 32 * w_beat;
-          if (aw_queue[0].size != 3'd5 || aw_queue[0].burst != AXI_BURST_INCR)
-            fail("AW size or burst type");
-          if ((aw_queue[0].addr & 'hFFF) + 32 * (aw_queue[0].len + 1) > 4096)
-            fail($sformatf("burst at %h crosses 4 KB", aw_queue[0].addr));
-          for (int k = 0; k < 32; k++) begin
-            if (axi_req.w.strb[k]) memory[address+k] = axi_req.w.data[8*k+:8];
-          end
-          if (axi_req.w.last != (w_beat == aw_queue[0].len)) fail("WLAST on the wrong beat");
-          if (axi_req.w.last) begin
-            b_due.push_back(cycle + b_latency + urand(4));
-            b_resp.push_back(error_bursts.exists(aw_queue[0].addr
-                             ) ? error_bursts[aw_queue[0].addr] : AXI_RESP_OKAY);
-            void'(aw_queue.pop_front());
-            w_beat = 0;
-          end else begin
-            w_beat++;
-          end
+          w_beat++;
         end
       end
+      aw_open <= aw_queue.size();
       // B responses in order, each no earlier than its due cycle
       if (!b_valid_q || axi_req.b_ready) begin
         if (b_valid_q) begin
@@ -1872,6 +1883,7 @@ module ck_eject_tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    aw_waits_w = $test$plusargs("aw_waits_w");
     void'($urandom(seed));
     route_cfg = '0;
     ni_cfg = '0;

@@ -36,7 +36,6 @@ module ck_eject_wr
 );
 
   localparam int unsigned MAX_WRITES = CFG.axi_max_writes;
-  localparam int unsigned WRITES_W = $clog2(MAX_WRITES + 1);
   localparam logic [2:0] AXI_SIZE_32B = 3'd5;
 
   typedef struct packed {
@@ -255,21 +254,14 @@ module ck_eject_wr
     end
   end
 
-  // W beats of a burst wait until its address has been accepted.
-  logic [WRITES_W-1:0] aw_ahead_q;
-  logic                aw_fire;
-  logic                w_fire;
-  logic                w_last_fire;
+  // W beats leave as soon as they are formed, in burst order, whether or not their address has
+  // been taken, because a slave may hold AWREADY until it sees WVALID.
+  logic aw_fire;
+  logic w_fire;
 
   assign aw_fire     = aw_valid_q && axi_rsp.aw_ready;
-  assign w_fire      = w_out_valid && aw_ahead_q != '0 && axi_rsp.w_ready;
-  assign w_last_fire = w_fire && w_out.last;
+  assign w_fire      = w_out_valid && axi_rsp.w_ready;
   assign w_out_ready = w_fire;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) aw_ahead_q <= '0;
-    else aw_ahead_q <= aw_ahead_q + WRITES_W'(aw_fire) - WRITES_W'(w_last_fire);
-  end
 
   // WRITE RESPONSES
   // Every burst uses ID 0, so responses return in issue order.
@@ -307,7 +299,7 @@ module ck_eject_wr
     axi_req.aw       = aw_q;
     axi_req.aw_valid = aw_valid_q;
     axi_req.w        = w_out;
-    axi_req.w_valid  = w_out_valid && aw_ahead_q != '0;
+    axi_req.w_valid  = w_out_valid;
     axi_req.b_ready  = 1'b1;
   end
 
@@ -331,36 +323,33 @@ module ck_eject_wr
   a_burst_len :
   assert property (@(posedge clk) disable iff (!rst_n)
     axi_req.aw_valid |-> axi_req.aw.len < 8'(MAX_PAYLOAD));
-  a_ahead_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_ahead_q <= WRITES_W'(MAX_WRITES));
 
-  // W beats of each burst match the length of its address, in order.
-  int unsigned burst_lens[$];
+  // W beats of each burst match the length of its address, in order. Write data may run ahead
+  // of its address, so each pair is compared once both are known.
+  int unsigned aw_lens [$];
+  int unsigned w_lens  [$];
   int unsigned w_beats;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      burst_lens.delete();
+      aw_lens.delete();
+      w_lens.delete();
       w_beats <= 0;
     end else begin
-      if (aw_fire) burst_lens.push_back(32'(axi_req.aw.len) + 1);
-      // Immediate assertions, so the testbench's assertion control covers them at start-up
-      if (w_fire) begin
-        a_w_after_aw :
-        assert (burst_lens.size() != 0)
-        else $error("ck_eject_wr: W beat without a write address");
-
-        if (burst_lens.size() == 0) begin
-          w_beats <= 0;
-        end else if (w_out.last) begin
-          a_burst_beats :
-          assert (w_beats + 1 == burst_lens[0])
-          else $error("ck_eject_wr: burst of %0d beats for AWLEN+1 %0d", w_beats + 1, burst_lens[0]);
-          void'(burst_lens.pop_front());
-          w_beats <= 0;
-        end else begin
-          w_beats <= w_beats + 1;
-        end
+      if (aw_fire) aw_lens.push_back(32'(axi_req.aw.len) + 1);
+      if (w_fire && w_out.last) begin
+        w_lens.push_back(w_beats + 1);
+        w_beats <= 0;
+      end else if (w_fire) begin
+        w_beats <= w_beats + 1;
+      end
+      // Immediate assertion, so the testbench's assertion control covers it at start-up
+      if (aw_lens.size() != 0 && w_lens.size() != 0) begin
+        a_burst_beats :
+        assert (aw_lens[0] == w_lens[0])
+        else $error("ck_eject_wr: burst of %0d beats for AWLEN+1 %0d", w_lens[0], aw_lens[0]);
+        void'(aw_lens.pop_front());
+        void'(w_lens.pop_front());
       end
     end
   end
