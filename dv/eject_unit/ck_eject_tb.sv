@@ -1069,6 +1069,39 @@ module ck_eject_tb;
     rconn_reset <= 1'b0;
   endtask
 
+  // Pairs of connection resets two cycles apart, the closest that two APB writes can come, while
+  // the headers of another connection pass the check stage. Every reset must take effect, so
+  // connections that had reached sequence 2 take sequence 0 again afterwards.
+  task automatic test_reset_pair();
+    longint unsigned base;
+    for (int conn = 50; conn < 54; conn++) begin
+      for (int seq = 0; seq < 2; seq++) begin
+        base = random_base(200);
+        expect_message(conn, seq, base, 200, 32'(4 * conn + seq), ST_OK);
+        send_message(conn % 2, conn, seq, base, 200, 32'(4 * conn + seq));
+      end
+    end
+    wait_done();
+    for (int seq = 0; seq < 32; seq++) begin
+      base = random_base(100);
+      expect_message(12, seq, base, 100, 32'(seq), ST_OK);
+      send_message(seq % 2, 12, seq, base, 100, 32'(seq));
+    end
+    for (int pair = 0; pair < 8; pair++) begin
+      repeat (3 + pair) @(posedge clk);
+      pulse_rconn_reset(50 + 2 * (pair % 2));
+      @(posedge clk);
+      pulse_rconn_reset(51 + 2 * (pair % 2));
+    end
+    wait_done();
+    for (int conn = 50; conn < 54; conn++) begin
+      base = random_base(200);
+      expect_message(conn, 0, base, 200, 32'(conn), ST_OK);
+      send_message(conn % 2, conn, 0, base, 200, 32'(conn));
+    end
+    wait_done();
+  endtask
+
   // The numbering restarts at zero, so the sender model drops the old messages' keys.
   function automatic void forget_rdv(int conn, int seq);
     int key;
@@ -1924,6 +1957,7 @@ module ck_eject_tb;
       "idle": test_idle();
       "reset_first": test_reset_first();
       "rcv_reset": test_rcv_reset();
+      "reset_pair": test_reset_pair();
       default: fail({"unknown test ", test_name});
     endcase
     // received responses on output 1 are not queued, so only output 0 is checked in order

@@ -690,8 +690,10 @@ module ck_eject_msg
   assert property (@(posedge clk) disable iff (!rst_n) h1_valid_q |-> pkt_ready);
   a_no_resp_wait :
   assert property (@(posedge clk) disable iff (!rst_n) h0_valid_q && h0_resp |-> resp_in_ready);
+  // Two APB writes can bring resets two cycles apart, and the first is applied by then.
   a_reset_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) rconn_reset |-> !reset_pending_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rconn_reset |-> !reset_pending_q || reset_apply);
 `endif
 
 endmodule
