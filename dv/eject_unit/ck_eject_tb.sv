@@ -1102,6 +1102,24 @@ module ck_eject_tb;
     wait_done();
   endtask
 
+  // An entry complete at RCONN_RESET is released once its writes are back, after software has
+  // moved the connection to a new generation. Its ACK must carry the message's own generation,
+  // so that the sender drops it rather than take it for a new message of the same number.
+  task automatic test_reset_ack_gen();
+    longint unsigned base;
+    b_latency = 200;
+    base = random_base(300);
+    expect_message(42, 0, base, 300, 32'h420, ST_OK);
+    send_message(0, 42, 0, base, 300, 32'h420);
+    wait_bytes(300);
+    repeat (20) @(posedge clk);
+    if (b_due.size() == 0) fail("write responses back before the reset");
+    rconn[42].gen = GEN_W'(42 + 4);
+    pulse_rconn_reset(42);
+    wait_done();
+    b_latency = 6;
+  endtask
+
   // The numbering restarts at zero, so the sender model drops the old messages' keys.
   function automatic void forget_rdv(int conn, int seq);
     int key;
@@ -1958,6 +1976,7 @@ module ck_eject_tb;
       "reset_first": test_reset_first();
       "rcv_reset": test_rcv_reset();
       "reset_pair": test_reset_pair();
+      "reset_ack_gen": test_reset_ack_gen();
       default: fail({"unknown test ", test_name});
     endcase
     // received responses on output 1 are not queued, so only output 0 is checked in order

@@ -358,6 +358,7 @@ module ck_eject_msg
       .read_valid    (rel_read),
       .read_entry    (rel_entry),
       .ram_seq       (ram_rdata.seq),
+      .ram_gen       (ram_rdata.gen),
       .ram_gap_seq   (ram_rdata.gap_seq),
       .ram_total     (ram_rdata.total),
       .ram_imm       (ram_rdata.imm),

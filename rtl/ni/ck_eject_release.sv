@@ -31,6 +31,7 @@ module ck_eject_release
     output logic read_valid,
     output logic [TRACKER_W-1:0] read_entry,
     input logic [MSG_SEQ_W-1:0] ram_seq,
+    input logic [GEN_W-1:0] ram_gen,
     input logic [MSG_SEQ_W-1:0] ram_gap_seq,
     input logic [MSG_LEN_W-1:0] ram_total,
     input logic [IMM_W-1:0] ram_imm,
@@ -208,12 +209,14 @@ module ck_eject_release
     endcase
   end
 
+  // The ACK carries the message's own generation. After a connection reset the table already
+  // holds the new one, and an old message's ACK must not match a new message of the same number.
   always_comb begin
     ack        = '0;
     ack.ptype  = PT_ACK;
     ack.dst    = r1_rconn.src;
     ack.conn   = r1_rconn.remote_conn;
-    ack.gen    = r1_rconn.gen;
+    ack.gen    = ram_gen;
     ack.seq    = ram_seq;
     ack.status = r1_status;
   end
@@ -240,7 +243,7 @@ module ck_eject_release
 
   logic unused_bits;
 
-  assign unused_bits = ^{arb_grant, r1_rconn.enable};
+  assign unused_bits = ^{arb_grant, r1_rconn.enable, r1_rconn.gen};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
