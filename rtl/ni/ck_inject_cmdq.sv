@@ -172,7 +172,7 @@ module ck_inject_cmdq
       else if (head_free && push) head <= cmd;
     end
 
-    assign head_valid[q]  = head_full;
+    assign head_valid[q] = head_full;
     assign queue_count[q] = CNT_W'(head_full) + CNT_W'(store_count);
     assign queue_ready[q] = queue_count[q] < CNT_W'(DEPTH);
     assign unused_store_ready = store_in_ready;
@@ -248,10 +248,17 @@ module ck_inject_cmdq
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_ready |-> $onehot(
       grant & eligible
   ));
-  a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count[0] <= CNT_W'(DEPTH));
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue_check
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_count[q] <= CNT_W'(DEPTH));
+  end
   a_bad_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bad_count <= BAD_CNT_W'(BAD_DEPTH));
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_req.valid && !cmd_rsp.ready |=> cmd_req.valid && $stable(
+      cmd_req
+  ));
 `endif
 
 endmodule
