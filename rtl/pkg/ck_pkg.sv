@@ -386,7 +386,7 @@ package ck_pkg;
     logic [COORD_W-1:0] last;
     int dim;
     c   = {here.z, here.y, here.x};
-    dim = 32'(port) / 2;
+    dim = 32'(port) >> 1;
     if (ck_port_is_link(port)) begin
       last = COORD_W'(rc.ring[dim] - 1'b1);
       if (!port[0]) c[dim] = c[dim] == last ? '0 : c[dim] + 1'b1;
@@ -403,10 +403,10 @@ package ck_pkg;
     logic [COORD_W-1:0] d_next;
     int dim;
     c = {here.z, here.y, here.x};
-    dim = 32'(port) / 2;
+    dim = 32'(port) >> 1;
+    if (!ck_port_is_link(port)) return 1'b0;
     d = rc.dateline[dim];
     d_next = d == COORD_W'(rc.ring[dim] - 1'b1) ? '0 : d + 1'b1;
-    if (!ck_port_is_link(port)) return 1'b0;
     return port[0] ? c[dim] == d_next : c[dim] == d;
   endfunction
 
