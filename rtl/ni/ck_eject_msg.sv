@@ -695,6 +695,17 @@ module ck_eject_msg
   a_reset_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
     rconn_reset |-> !reset_pending_q || reset_apply);
+
+  // Connection resets requested and not yet applied.
+  int unsigned resets_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) resets_owed <= 0;
+    else resets_owed <= resets_owed + 32'(rconn_reset) - 32'(reset_apply);
+  end
+
+  a_reset_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_apply |-> resets_owed != 0);
 `endif
 
 endmodule
