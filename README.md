@@ -332,7 +332,8 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   not proved. M21 (a reset value in the link receiver) is proved equivalent by k-induction on the
   receiver (`make formal`, run by `.ci/run`); the step from the receiver to `ck_link` is argued from
   its readers, not proved. M27 is killed only through the design's own assertion in the eject unit
-  bench, because no difference reaches the ports of `ck_icn`.
+  bench that a connection reset is applied only on request, because no difference reaches the
+  ports of `ck_icn`.
 - A CTS or NACK still waits one cycle in the header stage when an ACK enters the response queue in
   the same cycle.
 - Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker entry
