@@ -1120,6 +1120,25 @@ module ck_eject_tb;
     b_latency = 6;
   endtask
 
+  // As above, with the connection given to another source and send connection before the old
+  // entry's writes are back. Its ACK still goes to the sender of the message.
+  task automatic test_reset_ack_dst();
+    longint unsigned base;
+    b_latency = 200;
+    base = random_base(300);
+    expect_message(43, 0, base, 300, 32'h430, ST_OK);
+    send_message(1, 43, 0, base, 300, 32'h430);
+    wait_bytes(300);
+    repeat (20) @(posedge clk);
+    if (b_due.size() == 0) fail("write responses back before the reset");
+    rconn[43].src = conn_src(7);
+    rconn[43].remote_conn = CONN_W'(7 ^ 21);
+    rconn[43].gen = GEN_W'(43 + 4);
+    pulse_rconn_reset(43);
+    wait_done();
+    b_latency = 6;
+  endtask
+
   // The numbering restarts at zero, so the sender model drops the old messages' keys.
   function automatic void forget_rdv(int conn, int seq);
     int key;
@@ -1977,6 +1996,7 @@ module ck_eject_tb;
       "rcv_reset": test_rcv_reset();
       "reset_pair": test_reset_pair();
       "reset_ack_gen": test_reset_ack_gen();
+      "reset_ack_dst": test_reset_ack_dst();
       default: fail({"unknown test ", test_name});
     endcase
     // received responses on output 1 are not queued, so only output 0 is checked in order

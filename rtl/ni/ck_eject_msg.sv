@@ -63,15 +63,18 @@ module ck_eject_msg
   typedef logic [CONN_W-1:0] conn_t;
 
   // Message fields kept in the tracker RAM, written at allocation. A rendezvous entry also
-  // counts down its blocks still to come, written back by each DATA packet accepted.
+  // counts down its blocks still to come, written back by each DATA packet accepted. The sender
+  // is kept too, because software may give the connection to another one before the ACK leaves.
   typedef struct packed {
-    logic [RAM_W-173:0]   rsvd;
-    logic [BLOCK_W-1:0]   left;        // DATA blocks not yet received
-    logic [BLOCK_W-2:0]   last_block;  // index of the message's last block
-    logic [LEN_W-1:0]     last_len;    // payload flits of the last block
+    logic [RAM_W-194:0]   rsvd;
+    ck_xyz_t              src;
+    logic [CONN_W-1:0]    remote_conn;  // sender's send connection
+    logic [BLOCK_W-1:0]   left;         // DATA blocks not yet received
+    logic [BLOCK_W-2:0]   last_block;   // index of the message's last block
+    logic [LEN_W-1:0]     last_len;     // payload flits of the last block
     logic [GEN_W-1:0]     gen;
     logic [CONN_W-1:0]    conn;
-    logic [MSG_SEQ_W-1:0] gap_seq;     // first missing sequence number
+    logic [MSG_SEQ_W-1:0] gap_seq;      // first missing sequence number
     logic [IMM_W-1:0]     imm;
     logic [MSG_LEN_W-1:0] total;
     logic [ADDR_W-1:0]    base;
@@ -335,49 +338,50 @@ module ck_eject_msg
   ck_eject_release #(
       .CFG(CFG)
   ) u_release (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rconn         (rconn),
-      .check         (check_q),
-      .nonempty      (nonempty_q),
-      .timeout       (timeout_q),
-      .head          (head_q),
-      .hold_off      (reset_pending_q),
-      .h0_valid      (h0_valid_q),
-      .h0_conn       (h0_conn),
-      .h1_valid      (h1_valid_q),
-      .h1_conn       (h1_conn_q),
-      .ram_busy      (h0_ram || h1_wb),
-      .look_entry    (look_entry),
-      .look_done     (look_done),
-      .look_gap      (look_gap),
-      .look_idle     (look_idle),
-      .look_read_err (look_read_err),
-      .look_write_err(look_write_err),
-      .look_closed   (look_closed),
-      .read_valid    (rel_read),
-      .read_entry    (rel_entry),
-      .ram_seq       (ram_rdata.seq),
-      .ram_gen       (ram_rdata.gen),
-      .ram_gap_seq   (ram_rdata.gap_seq),
-      .ram_total     (ram_rdata.total),
-      .ram_imm       (ram_rdata.imm),
-      .pick_none     (pick_none),
-      .pick_conn     (pick_conn),
-      .commit_valid  (commit_valid),
-      .commit_conn   (commit_conn),
-      .commit_entry  (commit_entry),
-      .commit_remove (commit_remove),
-      .commit_gap    (commit_gap),
-      .commit_done   (commit_done),
-      .commit_timeout(commit_timeout),
-      .ack_valid     (ack_valid),
-      .ack           (ack),
-      .ack_space     (ack_space),
-      .rcpl_valid    (rcpl_valid),
-      .rcpl_ready    (rcpl_ready),
-      .rcpl          (rcpl),
-      .rcpl_empty    (rcpl_empty)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .check          (check_q),
+      .nonempty       (nonempty_q),
+      .timeout        (timeout_q),
+      .head           (head_q),
+      .hold_off       (reset_pending_q),
+      .h0_valid       (h0_valid_q),
+      .h0_conn        (h0_conn),
+      .h1_valid       (h1_valid_q),
+      .h1_conn        (h1_conn_q),
+      .ram_busy       (h0_ram || h1_wb),
+      .look_entry     (look_entry),
+      .look_done      (look_done),
+      .look_gap       (look_gap),
+      .look_idle      (look_idle),
+      .look_read_err  (look_read_err),
+      .look_write_err (look_write_err),
+      .look_closed    (look_closed),
+      .read_valid     (rel_read),
+      .read_entry     (rel_entry),
+      .ram_seq        (ram_rdata.seq),
+      .ram_gen        (ram_rdata.gen),
+      .ram_src        (ram_rdata.src),
+      .ram_remote_conn(ram_rdata.remote_conn),
+      .ram_gap_seq    (ram_rdata.gap_seq),
+      .ram_total      (ram_rdata.total),
+      .ram_imm        (ram_rdata.imm),
+      .pick_none      (pick_none),
+      .pick_conn      (pick_conn),
+      .commit_valid   (commit_valid),
+      .commit_conn    (commit_conn),
+      .commit_entry   (commit_entry),
+      .commit_remove  (commit_remove),
+      .commit_gap     (commit_gap),
+      .commit_done    (commit_done),
+      .commit_timeout (commit_timeout),
+      .ack_valid      (ack_valid),
+      .ack            (ack),
+      .ack_space      (ack_space),
+      .rcpl_valid     (rcpl_valid),
+      .rcpl_ready     (rcpl_ready),
+      .rcpl           (rcpl),
+      .rcpl_empty     (rcpl_empty)
   );
 
   // RESPONSES
@@ -600,17 +604,19 @@ module ck_eject_msg
       ram_wdata      = ram_rdata;
       ram_wdata.left = ram_rdata.left - 1'b1;
     end else begin
-      ram_wdata            = '0;
-      ram_wdata.left       = BLOCK_W'(h0_last_block) + 1'b1;
-      ram_wdata.last_block = h0_last_block;
-      ram_wdata.last_len   = LEN_W'(h0_total_less_one[7:5]) + 1'b1;
-      ram_wdata.gen        = h0_hdr_q.gen;
-      ram_wdata.conn       = h0_conn;
-      ram_wdata.gap_seq    = expected_q[h0_conn];
-      ram_wdata.imm        = h0_hdr_q.msg.first.imm;
-      ram_wdata.total      = h0_hdr_q.msg.first.total;
-      ram_wdata.base       = h0_hdr_q.msg.first.addr;
-      ram_wdata.seq        = h0_hdr_q.seq;
+      ram_wdata             = '0;
+      ram_wdata.left        = BLOCK_W'(h0_last_block) + 1'b1;
+      ram_wdata.last_block  = h0_last_block;
+      ram_wdata.last_len    = LEN_W'(h0_total_less_one[7:5]) + 1'b1;
+      ram_wdata.src         = h0_hdr_q.route.src;
+      ram_wdata.remote_conn = h0_rconn.remote_conn;
+      ram_wdata.gen         = h0_hdr_q.gen;
+      ram_wdata.conn        = h0_conn;
+      ram_wdata.gap_seq     = expected_q[h0_conn];
+      ram_wdata.imm         = h0_hdr_q.msg.first.imm;
+      ram_wdata.total       = h0_hdr_q.msg.first.total;
+      ram_wdata.base        = h0_hdr_q.msg.first.addr;
+      ram_wdata.seq         = h0_hdr_q.seq;
     end
   end
 

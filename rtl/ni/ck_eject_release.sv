@@ -6,7 +6,6 @@ module ck_eject_release
 ) (
     input logic clk,
     input logic rst_n,
-    input ck_rconn_t [CFG.recv_conns-1:0] rconn,
     // CONNECTION STATE
     input logic [CFG.recv_conns-1:0] check,
     input logic [CFG.recv_conns-1:0] nonempty,
@@ -32,6 +31,8 @@ module ck_eject_release
     output logic [TRACKER_W-1:0] read_entry,
     input logic [MSG_SEQ_W-1:0] ram_seq,
     input logic [GEN_W-1:0] ram_gen,
+    input ck_xyz_t ram_src,
+    input logic [CONN_W-1:0] ram_remote_conn,
     input logic [MSG_SEQ_W-1:0] ram_gap_seq,
     input logic [MSG_LEN_W-1:0] ram_total,
     input logic [IMM_W-1:0] ram_imm,
@@ -172,9 +173,7 @@ module ck_eject_release
 
   // RELEASE COMMIT
   ck_status_e r1_status;
-  ck_rconn_t  r1_rconn;
 
-  assign r1_rconn       = 32'(r1_conn_q) < NCONN ? rconn[r1_conn_q] : '0;
   assign commit_valid   = r1_valid_q;
   assign commit_conn    = r1_conn_q;
   assign commit_entry   = r1_entry_q;
@@ -209,13 +208,14 @@ module ck_eject_release
     endcase
   end
 
-  // The ACK carries the message's own generation. After a connection reset the table already
-  // holds the new one, and an old message's ACK must not match a new message of the same number.
+  // The ACK goes to the message's own sender with its own generation. After a connection reset
+  // the table may already hold another sender or generation, and an old message's ACK must not
+  // match a new message of the same number.
   always_comb begin
     ack        = '0;
     ack.ptype  = PT_ACK;
-    ack.dst    = r1_rconn.src;
-    ack.conn   = r1_rconn.remote_conn;
+    ack.dst    = ram_src;
+    ack.conn   = ram_remote_conn;
     ack.gen    = ram_gen;
     ack.seq    = ram_seq;
     ack.status = r1_status;
@@ -243,7 +243,7 @@ module ck_eject_release
 
   logic unused_bits;
 
-  assign unused_bits = ^{arb_grant, r1_rconn.enable, r1_rconn.gen};
+  assign unused_bits = ^arb_grant;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
