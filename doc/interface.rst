@@ -1060,8 +1060,9 @@ moment the reset is applied, and that never changes afterwards:
   path (see Message timeout for when a packet is accepted). Its payload writes and their responses
   need not be done. It is released in its turn with its receive completion and ACK once its write
   responses are back, as without the reset, and SLVERR or DECERR gives WRITE_ERR as usual. The
-  ACK carries the message's own generation, not the one software has since written, so a sender
-  that was reset as well drops it instead of matching it to a new message of the same number.
+  ACK goes to the message's own sender and send connection with the message's generation, not
+  to those software has since written, so a sender that was reset as well drops it instead of
+  matching it to a new message of the same number.
 - Every other entry is closed and never becomes complete. A DATA packet for it is dropped and
   counted as ``drop_pkt`` and ``data_drop``, whatever its generation, and nothing is written. The
   entry is freed in its turn once the writes it issued before the reset are back, with no receive
