@@ -5,7 +5,9 @@ module ck_axi_mem
     parameter type axi_req_t = ck_axi_req_t,
     parameter type axi_rsp_t = ck_axi_rsp_t,
     parameter int unsigned NODE = 0,
-    parameter int unsigned MAX_LEN = 7
+    parameter int unsigned MAX_LEN = 7,
+    parameter int unsigned MAX_READS = 8,  // bursts in flight from AR to the last R beat
+    parameter int unsigned MAX_WRITES = 8  // bursts in flight from AW to B
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -39,6 +41,7 @@ module ck_axi_mem
   int unsigned valid_percent = 100;  // chance per cycle that an idle R or B channel starts a beat
   bit out_of_order = 0;
   bit hold_writes = 0;  // AW and W not ready
+  bit single_id = 1;  // every burst must use ID 0
   longint unsigned responses_held_until = 0;  // no B shown before this cycle
   error_rule_t read_errors[$];
   error_rule_t write_errors[$];
@@ -220,6 +223,7 @@ module ck_axi_mem
     if (ax.size != 3'd5) fail($sformatf("%s size %0d, expected 32-byte beats", channel, ax.size));
     if (ax.burst != AXI_BURST_INCR) fail($sformatf("%s burst type %0d", channel, ax.burst));
     if (ax.addr[4:0] != '0) fail($sformatf("%s address %h not beat aligned", channel, ax.addr));
+    if (single_id && ax.id != '0) fail($sformatf("%s ID %h, expected 0", channel, ax.id));
     if (first_page != last_page) begin
       fail($sformatf("%s burst at %h len %0d crosses 4 KB", channel, ax.addr, ax.len));
     end
@@ -319,6 +323,26 @@ module ck_axi_mem
         if (req_d.w_valid && !rsp_d.w_ready && (!axi_req.w_valid || axi_req.w != req_d.w)) begin
           fail("W valid dropped or payload changed before ready");
         end
+      end
+
+      // Valids and readies known once out of reset
+      if (checks_armed && $isunknown(
+              {axi_req.ar_valid, axi_req.aw_valid, axi_req.w_valid, axi_req.r_ready, axi_req.b_ready}
+          )) begin
+        fail("AXI valid or ready unknown");
+      end
+
+      // Bursts in flight, where a burst that ends at this edge is no longer counted
+      if (axi_req.ar_valid && rsp_q.ar_ready &&
+          read_queue.size() - int'(rsp_q.r_valid && axi_req.r_ready && rsp_q.r.last) >= MAX_READS)
+      begin
+        fail($sformatf("AR issued with %0d read bursts in flight", read_queue.size()));
+      end
+      if (axi_req.aw_valid && rsp_q.aw_ready &&
+          aw_queue.size() + b_queue.size() + int'(rsp_q.b_valid && !axi_req.b_ready) >= MAX_WRITES)
+      begin
+        fail($sformatf("AW issued with %0d write bursts in flight",
+                       aw_queue.size() + b_queue.size() + int'(rsp_q.b_valid)));
       end
 
       // Address and write data

@@ -47,6 +47,7 @@ module ck_cmd_bfm
   int unsigned     node_id = NODE;  // set at time zero where one build serves many nodes
   longint unsigned accepted_count;
   longint unsigned completion_count;
+  longint unsigned send_completion_count;
 
   function automatic void fail(input string what);
     errors++;
@@ -110,9 +111,16 @@ module ck_cmd_bfm
     end
     if (!rst_n && cycle > 1 && cpl_req.valid === 1'b1)
       fail("completion valid while the block is in reset");
+    if (rst_n && cycle > 1 && $isunknown({cpl_req.valid, cmd_rsp.ready}))
+      fail("completion valid or command ready unknown");
     if (cpl_req.valid === 1'b1 && cpl_ready_q && rst_n) begin
       completions.push_back('{cpl: cpl_req.cpl, cycle: cycle});
       completion_count++;
+      if (cpl_req.cpl.rsvd != '0) fail($sformatf("completion with reserved bits %h", cpl_req.cpl.rsvd));
+      if (!cpl_req.cpl.recv && ++send_completion_count > accepted_count) begin
+        fail($sformatf("send completion %0d with only %0d commands taken", send_completion_count,
+                       accepted_count));
+      end
     end
     cpl_d       <= cpl_req;
     cpl_ready_d <= cpl_ready_q;

@@ -172,6 +172,7 @@ package ck_ref_pkg;
     ck_ref_msg recv_list[string][$];  // destination, receive connection, gen
     ck_ref_msg dest_line[longint unsigned];
     ck_ref_range_t read_errors[$];
+    ck_ref_range_t write_errors[$];  // destination bytes answered with SLVERR or DECERR
 
     int unsigned errors;
     int unsigned max_errors = 20;
@@ -344,6 +345,28 @@ package ck_ref_pkg;
       return 0;
     endfunction
 
+    // Destination bytes [low, high) of a node get an error write response.
+    function void add_write_error(input int unsigned node, input longint unsigned low,
+                                  input longint unsigned high);
+      write_errors.push_back('{node: node, low: low, high: high});
+    endfunction
+
+    function bit write_error_at(input int unsigned node, input longint unsigned addr);
+      foreach (write_errors[k]) begin
+        if (write_errors[k].node == node && addr >= write_errors[k].low &&
+            addr < write_errors[k].high)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    function bit write_error_in(input ck_ref_msg m);
+      for (int o = 0; o < m.length(); o += FLIT_BYTES) begin
+        if (write_error_at(m.dst, longint'(m.desc.remote_addr) + o)) return 1;
+      end
+      return 0;
+    endfunction
+
     // MESSAGES
     // Registers a command before it is pushed. Tags and immediates must be unique in a test.
     function ck_ref_msg add_message(input int unsigned src, input logic [1:0] qid,
@@ -436,6 +459,7 @@ package ck_ref_pkg;
 
     // Receive completion status the model expects of a message.
     function ck_status_e expected_status(input ck_ref_msg m);
+      if (write_error_in(m)) return ST_WRITE_ERR;
       return m.poisoned ? ST_READ_ERR : ST_OK;
     endfunction
 
@@ -612,6 +636,7 @@ package ck_ref_pkg;
       if (m.free) return BYTE_MAY;
       if (m.send_done && m.send_status == ST_NACK) return BYTE_MUST_NOT;
       if (m.nack_ok && !m.recv_done) return BYTE_MAY;
+      if (write_error_at(m.dst, longint'(m.desc.remote_addr) + o)) return BYTE_MAY;
       if (read_error_at(m.src, longint'(m.desc.local_addr) + (o & ~32'(FLIT_BYTES - 1)))) begin
         return BYTE_MUST_NOT;
       end

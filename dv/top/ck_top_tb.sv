@@ -1253,6 +1253,7 @@ module ck_top_tb;
 
 `include "dv/top/ck_top_power_tests.svh"
 `include "dv/top/ck_top_conn_reset_tests.svh"
+`include "dv/top/ck_top_host_tests.svh"
 
   // REGISTER ACCESS IN THE FIRST CYCLE
   // One access per row of the register map, offered on both nodes while they are in reset, with
@@ -1418,6 +1419,16 @@ module ck_top_tb;
       "rconn_reset_after_b": test_rconn_reset("after_b");
       "rconn_reset_arriving": test_rconn_reset("arriving");
       "rconn_reset_drained": test_rconn_reset("arriving_drained");
+      "registers": test_registers();
+      "interrupts": test_interrupts();
+      "write_errors": test_write_errors();
+      "read_errors": test_read_errors();
+      "cmd_queue_full": test_cmd_queue_full();
+      "completion_hold": test_completion_hold();
+      "reset_node0": test_reset_in_traffic(0, 0);
+      "reset_both": test_reset_in_traffic(1, 1);
+      "sconn_reset": test_sconn_reset();
+      "reset_low_power": test_reset_low_power();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();
