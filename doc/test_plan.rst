@@ -338,12 +338,13 @@ instance of the unit hits it, in any bench.
        ``c_read_decerr``)
      - ``ck_inject``
      - 3
-     - ``top_slverr_beat3`` (SLVERR), ``top_decerr_packet`` (DECERR and OKAY)
+     - ``top_slverr_beat3`` (SLVERR), ``top_decerr_packet`` (DECERR and OKAY),
+       ``top_read_errors`` (all three)
    * - OKAY, SLVERR and DECERR on AXI write responses (``c_write_okay``, ``c_write_slverr``,
        ``c_write_decerr``)
      - ``ck_eject``
      - 3
-     - ``eject_unit_errors`` (SLVERR and OKAY), no test for DECERR
+     - ``eject_unit_errors`` and ``top_write_errors`` (all three)
    * - an access to each row of the register map, offered from reset onwards and completed after
        the release, and one to an unmapped address (``c_first_ID`` to ``c_first_UNMAPPED``)
      - ``ck_csr``
