@@ -384,3 +384,12 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 - `.ci/run` on a clean clone with an empty HOME on 8 cores, shared with a synthesis, a layout and
   a torus run, took 29 minutes (272 passed, 0 failed). The starvation bound proof takes about 12
   minutes of it on one core.
+- Known failures (rows marked `xfail` in `dv/top/tests.list`):
+  - `top_registers`: MODE takes any nonzero write as `adaptive_en` set. Writes of 0x2,
+    0x8000_0000 and 0xFFFF_FFFE read back 1, where only bit 0 may count.
+  - `top_interrupts`: a receive message whose write responses are held for 3,000 cycles with
+    MSG_TIMEOUT at 250 never times out. It completes OK with an ACK once the responses return,
+    after its sender has completed it with TIMEOUT, and `rx_timeout` is not counted.
+  - `top_sconn_reset`: entries that were complete when RCONN_RESET was applied send their ACKs with
+    the connection's new generation. The sender then takes the ACK of an old message for the new
+    message with the same sequence number, which completes before its own ACK arrives.
