@@ -835,3 +835,57 @@
     join
     wait_finished(150000);
   endtask
+
+  // RECEIVE TIMEOUT
+  // The sender resets connection 2 as soon as the RTS of a rendezvous has left, so it drops the
+  // CTS and sends no DATA. The receiver's entry then times out with no ACK.
+  task automatic test_rx_timeout();
+    ck_ref_msg       m;
+    longint unsigned start;
+    int              conn;
+    conn = 2;
+    for (int n = 0; n < NUM_NODES; n++) program_conn(n, conn, generation);
+    enable_rendezvous();
+    apb_write(1, REG_MSG_TIMEOUT, 32'(HOST_TIMEOUT));
+    for (int n = 0; n < NUM_NODES; n++) begin
+      apb_write(n, IRQ_ENABLE_OFFSET, IRQ_ALL);
+      clear_irq(n);
+    end
+
+    m = send(0, conn, 1024);
+    m.free = 1;
+    start = cycle;
+    while (m.first_header_cycle == 0 && cycle - start < 2000) @(posedge clk);
+    apb_write(0, REG_SCONN_RESET, 32'(conn));
+    model.reset_sconn(0, conn);
+    $display("[%0d] RTS left in cycle %0d, SCONN_RESET written", cycle, m.first_header_cycle);
+
+    wait_send_completion(m, 2000);
+    if (m.send_done && m.send_status != ST_TIMEOUT)
+      fail($sformatf("%s completed with %s at the sender, expected TIMEOUT", m.name(),
+                     m.send_status.name()));
+    start = cycle;
+    while (!m.recv_done && cycle - start < 4 * HOST_TIMEOUT) @(posedge clk);
+    if (!m.recv_done || m.recv_status != ST_TIMEOUT)
+      fail($sformatf("%s: receive completion %0d with status %s, expected TIMEOUT", m.name(),
+                     m.recv_done, m.recv_done ? m.recv_status.name() : "-"));
+    else $display("[%0d] receive TIMEOUT %0d cycles after the RTS left", cycle,
+                  cycle - m.first_header_cycle);
+    for (int k = 0; k < int'(m.packets); k++)
+      if (m.packet_seen[k]) fail($sformatf("%s DATA packet %0d sent after the reset", m.name(), k));
+    if (m.response_seen) fail($sformatf("%s answered after its receive timeout", m.name()));
+
+    check_counter(1, NI_RTS_RECEIVED, 1, 1, "rts_received");
+    check_counter(1, NI_RX_TIMEOUT, 1, 1, "rx_timeout");
+    check_counter(0, NI_CTS_DROP, 1, 1, "cts_drop");
+    check_counter(0, NI_TX_TIMEOUT, 0, 0, "tx_timeout");
+    check_irq(1, 32'(1) << IRQ_RX_TIMEOUT, IRQ_ALL, "rx_timeout");
+    check_irq(0, 32'(1) << IRQ_DROP_PKT, IRQ_ALL, "cts_drop");
+    for (int n = 0; n < NUM_NODES; n++) begin
+      clear_irq(n);
+      apb_write(n, IRQ_ENABLE_OFFSET, '0);
+    end
+
+    for (int k = 0; k < 4; k++) void'(send(k % 2, 0, 200 + 500 * k));
+    wait_finished(20000);
+  endtask

@@ -1429,6 +1429,7 @@ module ck_top_tb;
       "reset_both": test_reset_in_traffic(1, 1);
       "sconn_reset": test_sconn_reset();
       "reset_low_power": test_reset_low_power();
+      "rx_timeout": test_rx_timeout();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();
