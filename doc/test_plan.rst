@@ -314,7 +314,8 @@ instance of the unit hits it, in any bench.
        word, both of which carry credits (``c_crc_error_on_credit_word``)
      - ``ck_link_rx``
      - 1
-     - ``link_crc_header_credit``, ``link_crc_carrier``, ``link_lp_crc_credit``
+     - ``link_crc_header_credit``, ``link_crc_carrier``, ``link_lp_crc_credit``, every
+       ``top_link_errors`` row and the ``top_link_latency`` rows with errors
    * - idle count expired (``pwr_ctl.request``) while an ACK or credit change is still due to the
        partner, which makes the link hold back entry until it is sent
        (``c_request_with_region_due``)

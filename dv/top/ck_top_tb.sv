@@ -1253,6 +1253,7 @@ module ck_top_tb;
 
 `include "dv/top/ck_top_power_tests.svh"
 `include "dv/top/ck_top_conn_reset_tests.svh"
+`include "dv/top/ck_top_link_tests.svh"
 
   // REGISTER ACCESS IN THE FIRST CYCLE
   // One access per row of the register map, offered on both nodes while they are in reset, with
@@ -1345,6 +1346,15 @@ module ck_top_tb;
     if (!$value$plusargs("timeout=%d", msg_timeout)) msg_timeout = 0;
     if (!$value$plusargs("eager_max=%d", eager_max)) eager_max = 256;
     if (!$value$plusargs("self_conn=%d", self_conn)) self_conn = 63;
+    if (!$value$plusargs("phy_latency=%d", phy_latency)) phy_latency = 10;
+    if (!$value$plusargs("error_one_in=%d", error_one_in)) error_one_in = 0;
+    if (!$value$plusargs("credit_hit_one_in=%d", credit_hit_one_in)) credit_hit_one_in = 0;
+    if (!$value$plusargs("replay_hit_one_in=%d", replay_hit_one_in)) replay_hit_one_in = 0;
+    if (!$value$plusargs("wake_delay=%d", phy_wake_delay)) phy_wake_delay = 20;
+    if (!$value$plusargs("pwr_idle=%d", pwr_idle)) pwr_idle = 64;
+    if (!$value$plusargs("bursts=%d", bursts)) bursts = 3;
+    if (!$value$plusargs("wake_rounds=%d", wake_rounds)) wake_rounds = 3;
+    rendezvous = $test$plusargs("rendezvous");
     loopback = $test$plusargs("loopback");
     backpressure = $test$plusargs("backpressure");
     void'($urandom(seed));
@@ -1418,6 +1428,9 @@ module ck_top_tb;
       "rconn_reset_after_b": test_rconn_reset("after_b");
       "rconn_reset_arriving": test_rconn_reset("arriving");
       "rconn_reset_drained": test_rconn_reset("arriving_drained");
+      "link_errors": test_link_errors();
+      "link_sync_loss": test_link_sync_loss();
+      "link_wake": test_link_wake();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();
