@@ -19,6 +19,7 @@
   localparam int unsigned SYNC_LOSS_WORDS = 8;  // bad words in a row that drop sync
   localparam int unsigned SETTLE_CYCLES = 1500;  // longer than every replay and NAK timer
   localparam int unsigned ACCESS_SPACING = 500;  // cycles between checked accesses of a node
+  localparam int unsigned QUEUE_DEPTH = 8;  // commands per command queue
   // Both PHYs wake together, and a link in training whose lock has been low for 1,024 cycles
   // probes its partner, so a wake delay above this is no longer a plain wake.
   localparam int unsigned LONGEST_WAKE = 1000;
@@ -257,7 +258,7 @@
   // Started between two edges while link l of node n shows a REPLAY marker or its first word
   // after training on phy_tx, so the access phase and the command's valid fall in the next
   // cycle. The APB slave must answer without a wait state, and the command must be taken at once
-  // where the command queue is empty and the host ports are never held.
+  // where the command port is empty, queue 0 has room and the host ports are never held.
   task automatic access_after_replay(input int n, input int l, input bit recovery);
     logic [31:0]     status;
     logic [1:0]      state;
@@ -268,7 +269,7 @@
     accesses_running++;
     start = cycle;
     start_time = $time;
-    timed = commands_waiting(n) == 0 && host_ports_free(n);
+    timed = commands_waiting(n) == 0 && host_ports_free(n) && outstanding(n, 0) < QUEUE_DEPTH;
     m = send(n, 0, $urandom_range(600, 1));
     apb_read(n, REG_LINK_STATUS, status);
     access_checks++;
