@@ -1,6 +1,7 @@
 // Round-robin arbiter, the pointer moves past the winner when the grant is taken.
 module ck_rr_arb #(
     parameter int unsigned N = 4,
+    parameter bit PARALLEL = 1'b0,  // compare every pair, for a short path from req to grant
     localparam int unsigned IDX_W = N > 1 ? $clog2(N) : 1
 ) (
     input  logic             clk,
@@ -13,17 +14,34 @@ module ck_rr_arb #(
 );
 
   logic [N-1:0] mask;
-  logic [N-1:0] masked_req;
-  logic [N-1:0] masked_grant;
-  logic [N-1:0] plain_grant;
 
-  assign masked_req   = req & mask;
+  // Lowest set bit of the masked requests, else of all requests. The parallel form gives each
+  // requester its own test against every other, without the subtractor's carry chain, at a
+  // cost that grows with the square of N.
+  if (PARALLEL) begin : g_parallel
+    always_comb begin
+      for (int index = 0; index < N; index++) begin
+        logic wins;
+        wins = req[index];
+        for (int other = 0; other < N; other++) begin
+          if (other < index) wins &= !req[other] || (mask[index] && !mask[other]);
+          else if (other > index) wins &= !req[other] || mask[index] || !mask[other];
+        end
+        grant[index] = wins;
+      end
+    end
+  end else begin : g_encoder
+    logic [N-1:0] masked_req;
+    logic [N-1:0] masked_grant;
+    logic [N-1:0] plain_grant;
 
-  // Lowest set bit of the masked requests, else of all requests.
-  assign masked_grant = masked_req & ~(masked_req - 1'b1);
-  assign plain_grant  = req & ~(req - 1'b1);
-  assign grant        = masked_req != '0 ? masked_grant : plain_grant;
-  assign grant_valid  = req != '0;
+    assign masked_req   = req & mask;
+    assign masked_grant = masked_req & ~(masked_req - 1'b1);
+    assign plain_grant  = req & ~(req - 1'b1);
+    assign grant        = masked_req != '0 ? masked_grant : plain_grant;
+  end
+
+  assign grant_valid = req != '0;
 
   always_comb begin
     grant_idx = '0;

@@ -29,6 +29,12 @@ module ck_swalloc
     $error("ck_swalloc is built for %0d ports of %0d VCs", NUM_PORTS, NUM_VCS);
   end
 
+  // Decoders are built from compares, because synthesis tries to share shifters between
+  // exclusive uses, and every mux that adds lies on the grant path.
+  function automatic logic [NUM_PORTS-1:0] port_hot(input ck_port_e port);
+    for (int index = 0; index < NUM_PORTS; index++) port_hot[index] = port == ck_port_e'(index);
+  endfunction
+
   // JOIN AND HOLD STATE
   logic      [NUM_PORTS-1:0] in_joined;
   port_t     [NUM_PORTS-1:0] in_output;  // output the input is joined to
@@ -133,20 +139,25 @@ module ck_swalloc
         vc_target[in_port][vc] = use_head ? head_req : second_req;
         old_head[in_port][vc] = head_req.valid && head_req.old;
         old_ready[in_port][vc] = head_ok || head_soon;
-        head_hot[in_port][vc] = NUM_PORTS'(1) << head_req.out_port;
+        head_hot[in_port][vc] = port_hot(head_req.out_port);
         target_hot[in_port][vc] = use_head ? head_hot[in_port][vc]
-            : NUM_PORTS'(1) << second_req.out_port;
+            : port_hot(second_req.out_port);
       end
     end
   end
 
   // CHOSEN OLD HEAD
   // Each input serves its old heads one at a time, so an old head keeps its place until it
-  // is granted or loses its credit. This bounds the wait of every old head at the input.
+  // is granted or loses its credit. This bounds the wait of every old head at the input. The
+  // next old head is picked a cycle ahead and registered, which keeps the old-head arbiter off
+  // the path from the requests to the grants. It leaves out the chosen head, so a grant of
+  // that head hands its place on without a gap.
   logic   [NUM_PORTS-1:0] old_pick_valid;
   logic   [NUM_PORTS-1:0] chosen_now;
   ck_vc_t [NUM_PORTS-1:0] chosen_now_vc;
   logic   [NUM_PORTS-1:0] chosen_keep;
+  logic   [NUM_PORTS-1:0] chosen_load;  // chosen head released or granted, take the next pick
+  ck_vc_t [NUM_PORTS-1:0] chosen_next_vc;
   logic   [NUM_PORTS-1:0] chosen_blocked;  // a tail hold kept the chosen head from its output
   logic   [NUM_PORTS-1:0] chosen_blocked_now;
   logic   [NUM_PORTS-1:0] old_bid;
@@ -154,27 +165,34 @@ module ck_swalloc
   for (genvar in_port = 0; in_port < NUM_PORTS; in_port++) begin : g_old
     logic [$clog2(NUM_VCS)-1:0] pick_index;
     logic [        NUM_VCS-1:0] unused_old_grant;
+    logic [        NUM_VCS-1:0] old_other;  // old heads other than a kept chosen one
 
     assign chosen_keep[in_port] = chosen_valid[in_port]
         && (old_head[in_port][chosen_vc[in_port]]
             || (hold_valid[in_port] && !hold[in_port].second
                 && hold[in_port].in_vc == chosen_vc[in_port]));
 
+    always_comb begin
+      old_other = old_head[in_port];
+      if (chosen_keep[in_port]) old_other[chosen_vc[in_port]] = 1'b0;
+    end
+
     ck_rr_arb #(
         .N(NUM_VCS)
     ) u_old_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .req        (old_head[in_port]),
-        .advance    (!chosen_keep[in_port]),
+        .req        (old_other),
+        .advance    (chosen_load[in_port]),
         .grant      (unused_old_grant),
         .grant_idx  (pick_index),
         .grant_valid(old_pick_valid[in_port])
     );
 
-    assign chosen_now[in_port] = chosen_keep[in_port] || old_pick_valid[in_port];
+    assign chosen_now[in_port] = chosen_keep[in_port];
     assign chosen_blocked_now[in_port] = chosen_keep[in_port] && chosen_blocked[in_port];
-    assign chosen_now_vc[in_port] = chosen_keep[in_port] ? chosen_vc[in_port] : ck_vc_t'(pick_index);
+    assign chosen_now_vc[in_port] = chosen_vc[in_port];
+    assign chosen_next_vc[in_port] = ck_vc_t'(pick_index);
   end
 
   // INPUT STAGE
@@ -205,7 +223,8 @@ module ck_swalloc
     logic                       soon_valid;
 
     ck_rr_arb #(
-        .N(NUM_VCS)
+        .N       (NUM_VCS),
+        .PARALLEL(1'b1)
     ) u_rr_arb (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -217,7 +236,8 @@ module ck_swalloc
     );
 
     ck_rr_arb #(
-        .N(NUM_VCS)
+        .N       (NUM_VCS),
+        .PARALLEL(1'b1)
     ) u_soon_arb (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -268,10 +288,41 @@ module ck_swalloc
       else if (in_soon_used[in_port]) pick_hot[in_port] = soon_hot;
     end
 
+    // The picked request is selected from the arbiter grants in parallel with the VC number.
     // An old pick always names the head, whose output may be open or soon.
-    assign pick_req[in_port] = in_pick_old[in_port] ? req[in_port][in_pick_vc[in_port]][0]
-        : vc_target[in_port][in_pick_vc[in_port]];
-    assign pick_second[in_port] = !in_pick_old[in_port] && vc_second[in_port][in_pick_vc[in_port]];
+    always_comb begin
+      ck_vc_req_t rr_req;
+      ck_vc_req_t soon_req;
+      logic       rr_second;
+      logic       soon_second;
+      rr_req      = '0;
+      soon_req    = '0;
+      rr_second   = 1'b0;
+      soon_second = 1'b0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        if (rr_grant[vc]) begin
+          rr_req    = rr_req | vc_target[in_port][vc];
+          rr_second = rr_second | vc_second[in_port][vc];
+        end
+        if (soon_grant[vc]) begin
+          soon_req    = soon_req | vc_target[in_port][vc];
+          soon_second = soon_second | vc_second[in_port][vc];
+        end
+      end
+      if (in_rr_used[in_port]) begin
+        pick_req[in_port]    = rr_req;
+        pick_second[in_port] = rr_second;
+      end else if (in_soon_used[in_port]) begin
+        pick_req[in_port]    = soon_req;
+        pick_second[in_port] = soon_second;
+      end else if (in_pick_old[in_port]) begin
+        pick_req[in_port]    = req[in_port][chosen_now_vc[in_port]][0];
+        pick_second[in_port] = 1'b0;
+      end else begin
+        pick_req[in_port]    = vc_target[in_port][chosen_now_vc[in_port]];
+        pick_second[in_port] = vc_second[in_port][chosen_now_vc[in_port]];
+      end
+    end
   end
 
   // OUTPUT STAGE
@@ -323,7 +374,8 @@ module ck_swalloc
 
   for (genvar out_port = 0; out_port < NUM_PORTS; out_port++) begin : g_output
     ck_age_arb #(
-        .N(NUM_PORTS)
+        .N       (NUM_PORTS),
+        .PARALLEL(1'b1)
     ) u_age_arb (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -352,25 +404,25 @@ module ck_swalloc
     hold_flits_next = hold_flits;
     in_won          = '0;
     // An input asks one output, so at most one output picks it. Its grant fields are its own
-    // pick, or its hold, and only the valid bit and the port wait for the output stage. A hold
+    // pick, or its hold, and only the valid bit waits for the output stage. A hold
     // gives way in the cycle in which its input picks, which is known before the output stage,
     // and in the cycle after a grant to its own VC, because the input buffer takes that packet
     // off the list only then.
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
       ck_grant_t chosen;
       logic      won_now;
-      port_t     won_port;
-      chosen   = '0;
-      won_now  = 1'b0;
-      won_port = '0;
+      port_t     pick_port;
+      chosen    = '0;
+      won_now   = 1'b0;
+      pick_port = '0;
       for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
+        if (pick_hot[in_port][out_port]) pick_port = pick_port | port_t'(out_port);
         if (out_taken[out_port] && out_win[out_port][in_port]) begin
-          won_port        = won_port | port_t'(out_port);
           won_now         = won_now || out_now[out_port];
           in_won[in_port] = 1'b1;
         end
       end
-      chosen.out_port = ck_port_e'(won_port);
+      chosen.out_port = ck_port_e'(pick_port);
       chosen.valid = 1'b1;
       chosen.in_vc = in_pick_vc[in_port];
       chosen.second = pick_second[in_port];
@@ -384,7 +436,7 @@ module ck_swalloc
         grant[in_port].valid = hold_grant[in_port];
       end else begin
         grant[in_port]       = chosen;
-        grant[in_port].valid = in_won[in_port] && in_now[in_port] && won_now;
+        grant[in_port].valid = in_now[in_port] && won_now;
       end
       hold_start[in_port] = in_won[in_port] && !(in_now[in_port] && won_now);
       if (hold_start[in_port]) begin
@@ -404,6 +456,12 @@ module ck_swalloc
         end
       end
     end
+  end
+
+  for (genvar in_port = 0; in_port < NUM_PORTS; in_port++) begin : g_chosen_load
+    assign chosen_load[in_port] = !chosen_keep[in_port]
+        || (grant[in_port].valid && !grant[in_port].second
+            && grant[in_port].in_vc == chosen_vc[in_port]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -457,12 +515,14 @@ module ck_swalloc
           hold_valid[in_port]                   <= 1'b1;
           out_held[hold_next[in_port].out_port] <= 1'b1;
         end
-        chosen_valid[in_port] <= chosen_now[in_port]
-            && !(grant[in_port].valid && !grant[in_port].second
-                 && grant[in_port].in_vc == chosen_now_vc[in_port]);
-        chosen_vc[in_port] <= chosen_now_vc[in_port];
-        chosen_blocked[in_port] <= chosen_blocked_now[in_port]
-            || (hold_valid[in_port] && old_bid[in_port]);
+        if (chosen_load[in_port]) begin
+          chosen_valid[in_port]   <= old_pick_valid[in_port];
+          chosen_vc[in_port]      <= chosen_next_vc[in_port];
+          chosen_blocked[in_port] <= 1'b0;
+        end else begin
+          chosen_blocked[in_port] <= chosen_blocked_now[in_port]
+              || (hold_valid[in_port] && old_bid[in_port]);
+        end
       end
     end
   end
