@@ -151,7 +151,9 @@ module ck_swalloc
   // is granted or loses its credit. This bounds the wait of every old head at the input. The
   // next old head is picked a cycle ahead and registered, which keeps the old-head arbiter off
   // the path from the requests to the grants. It leaves out the chosen head, so a grant of
-  // that head hands its place on without a gap.
+  // that head hands its place on without a gap. A request withdrawn for one cycle after a take
+  // at its output or a grant of its VC keeps its place, because a head that lost it there
+  // could find its request down in every cycle in which the pick is made.
   logic   [NUM_PORTS-1:0] old_pick_valid;
   logic   [NUM_PORTS-1:0] chosen_now;
   ck_vc_t [NUM_PORTS-1:0] chosen_now_vc;
@@ -161,14 +163,24 @@ module ck_swalloc
   logic   [NUM_PORTS-1:0] chosen_blocked;  // a tail hold kept the chosen head from its output
   logic   [NUM_PORTS-1:0] chosen_blocked_now;
   logic   [NUM_PORTS-1:0] old_bid;
+  logic   [NUM_PORTS-1:0] out_taken_q;  // take at the output in the cycle before
+  logic   [NUM_PORTS-1:0] granted_q;  // grant at the input in the cycle before
+  ck_vc_t [NUM_PORTS-1:0] granted_vc_q;
 
   for (genvar in_port = 0; in_port < NUM_PORTS; in_port++) begin : g_old
     logic [$clog2(NUM_VCS)-1:0] pick_index;
     logic [        NUM_VCS-1:0] unused_old_grant;
     logic [        NUM_VCS-1:0] old_other;  // old heads other than a kept chosen one
+    logic                       chosen_old;
+    ck_port_e                   chosen_port;
+    logic                       chosen_withdrawn;
 
+    assign chosen_old = req[in_port][chosen_vc[in_port]][0].old;
+    assign chosen_port = req[in_port][chosen_vc[in_port]][0].out_port;
+    assign chosen_withdrawn = chosen_old && (out_taken_q[chosen_port]
+        || (granted_q[in_port] && granted_vc_q[in_port] == chosen_vc[in_port]));
     assign chosen_keep[in_port] = chosen_valid[in_port]
-        && (old_head[in_port][chosen_vc[in_port]]
+        && (old_head[in_port][chosen_vc[in_port]] || chosen_withdrawn
             || (hold_valid[in_port] && !hold[in_port].second
                 && hold[in_port].in_vc == chosen_vc[in_port]));
 
@@ -479,8 +491,16 @@ module ck_swalloc
       chosen_vc       <= '0;
       out_was_enabled <= '0;
       hold_vc_fresh   <= '0;
+      out_taken_q     <= '0;
+      granted_q       <= '0;
+      granted_vc_q    <= '0;
     end else begin
       out_was_enabled <= out_enable;
+      out_taken_q     <= out_taken;
+      for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+        granted_q[in_port]    <= grant[in_port].valid;
+        granted_vc_q[in_port] <= grant[in_port].in_vc;
+      end
       for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
         hold_vc_fresh[in_port] <= grant[in_port].valid && hold_valid[in_port]
             && grant[in_port].in_vc == hold[in_port].in_vc;
