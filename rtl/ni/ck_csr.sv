@@ -264,7 +264,7 @@ module ck_csr
       if (sel_dateline) begin
         for (int dim = 0; dim < 3; dim++) dateline_q[dim] <= dateline_merged[8*dim+:COORD_W];
       end
-      if (sel_mode) adaptive_q <= merge({31'd0, adaptive_q}, wdata, write_strb) != '0;
+      if (sel_mode) adaptive_q <= 1'(merge(word_t'(adaptive_q), wdata, write_strb));
       if (sel_eager_max) begin
         eager_max_q <= MSG_LEN_W'(merge(word_t'(eager_max_q), wdata, write_strb));
       end
