@@ -127,9 +127,9 @@ timing processes take gcc too long to optimize.
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | no loss: 47.6 % without and 48.0 % with errors (100,000-cycle windows, same seed, 83 words with injected errors), a gain of 1.0 % that is drift between windows | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +410.8 ps (700,630 cells, 150,820 um2); +373.6 ps on the design before the clock gate wrapper moved to the x4 cell | `make synth` |
-| idle power over power under load | at most 10 % | 28.5 % (20.30 mW load, 5.78 mW idle); 28.6 % on the design before the send side's table change | `make power` |
-| idle power of the standard cells alone over power under load | none set | 12.6 % (2.55 mW), same run | `make power` |
-| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 13.2 % (2.68 mW), same run | `make power` |
+| idle power over power under load | at most 10 % | 23.5 % (27.58 mW load, 6.48 mW idle), on the design of `a5e1f08` | `make power` |
+| idle power of the standard cells alone over power under load | none set | 11.8 % (3.26 mW), same run | `make power` |
+| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 12.3 % (3.39 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 97.8 % of lines (2,732 of 2,794), 97.6 % of branches (992 of 1,016), 192 runs | `make coverage` |
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 107 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
@@ -186,9 +186,9 @@ netlists use (see Known issues). Every run ends with TEST PASSED after 1,958 cyc
 The top bench leaves out its probes of the power manager's clock gates when the `ck_pwr`
 netlist replaces the RTL, because the netlist has no such nets, and only `single` runs there.
 
-`make gate-reset` on the netlist of the whole block (722,901 cells, 25 macro models) in Icarus:
-every control output of `ck_icn` is known from the first cycle of reset through 64 cycles after
-it. Icarus took 13.5 minutes to compile and ran at about 0.4 cycles per second.
+`make gate-reset` on the netlist of the whole block (700,630 cells, 25 macro models, design of
+`a5e1f08`) in Icarus: every control output of `ck_icn` is known from the first cycle of reset
+through the 71 cycles checked. Icarus took about 2 minutes to compile it and 2 minutes to run.
 
 ## Formal proofs
 
@@ -227,21 +227,23 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 
 ## Known issues
 
-- Idle power is 28.5 % of loaded power against the 10 % target (`make power`, 20.30 mW at load,
-  5.78 mW idle, netlist and activity both of this design). 96.6 % of flops are gated at idle and 99.7 % of registers are annotated with simulated activity. Idle power is nearly all
-  leakage. The 25 fake SRAM macros leak 3.22 mW whatever their state, 15.9 % of load power on
-  their own, so the target cannot be met in OpenSTA's model with this number of macros. The
-  largest idle contributors are the 16 input buffer macros (2.06 mW), the 6 replay macros
-  (0.77 mW), logic of the send side's credit counters (0.29 mW, with no toggling input in the
-  simulation, not explained), the 2 staging macros of `ck_inject` (0.26 mW) and the output units'
-  FIFO registers (0.26 mW). The power manager's idle counters, low-power flags and event
-  registers and the APB read register now sit behind clock gates (216 flops of the netlist).
-  The router event register of `ck_csr` (24 flops) still runs on the free clock, because the
-  router's events arrive too late in the cycle to form a gate enable. Standard-cell leakage
-  is about 1.57 mW, led by the input buffers' logic, `ck_vcalloc`, the send side's message table
-  and the receive side's message logic. The send side's transfer table and command queues no
-  longer keep copies of message fields, which took `ck_inject` from 174,217 to 159,559 cells but
-  changed idle power by less than 0.1 mW.
+- Idle power is 23.5 % of loaded power against the 10 % target (`make power` on the design of
+  `a5e1f08`, 27.58 mW at load, 6.48 mW idle). 96.9 % of flops are gated at idle and 99.7 % of
+  registers are annotated with simulated activity. Idle power is nearly all leakage. The 25 fake
+  SRAM macros leak 3.22 mW whatever their state, 11.7 % of load power on their own, so the target
+  cannot be met in OpenSTA's model with this number of macros. The largest idle contributors are
+  the 16 input buffer macros (2.06 mW), the output units' FIFO registers (0.79 mW), the 6 replay
+  macros (0.77 mW), the 2 staging macros of `ck_inject` (0.26 mW) and the input buffers' logic
+  (0.24 mW). The router event register of `ck_csr` (24 flops) still runs on the free clock,
+  because the router's events arrive too late in the cycle to form a gate enable.
+  - OpenSTA finds the clock running at idle at 23.8 % of the output units' flops, while in the
+    simulation every output unit's clock gate is closed over the idle window. The cause was not
+    found. The earlier run of the design with the x1 clock gate cell gave 20.30 mW at load and
+    5.78 mW idle; the per-unit figures of that run were not kept, so the rise was not traced.
+  - 256 registers (`u_inject.u_msg.entry_mark` and `u_eject.u_msg.u_release.r1_kind_q`) have no
+    signal of the same name in the simulation and keep OpenSTA's default activity. Their own
+    power is 0.01 mW, but the logic they drive is timed as if they toggled, which may explain
+    the 0.22 mW of the send side's credit logic at idle.
 - The 4 x 4 x 2 torus accepts 47.3 % of bisection capacity at full offered load against the target
   of 55 % (`make torus`, 190,000 cycles, this design). One AXI read and one write beat per cycle
   per node cap this message mix at 58.9 %, and the nodes read in only 80.4 % of cycles. The
@@ -386,8 +388,6 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   a torus run, took 29 minutes (272 passed, 0 failed). The starvation bound proof takes about 12
   minutes of it on one core.
 - Known failures (rows marked `xfail` in `dv/top/tests.list`):
-  - `top_registers`: MODE takes any nonzero write as `adaptive_en` set. Writes of 0x2,
-    0x8000_0000 and 0xFFFF_FFFE read back 1, where only bit 0 may count.
   - `top_interrupts`: a receive message whose write responses are held for 3,000 cycles with
     MSG_TIMEOUT at 250 never times out. It completes OK with an ACK once the responses return,
     after its sender has completed it with TIMEOUT, and `rx_timeout` is not counted.
