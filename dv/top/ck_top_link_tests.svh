@@ -7,13 +7,11 @@
   localparam int unsigned LINK_CNT_CRC_ERROR = 0;
   localparam int unsigned LINK_CNT_SEQ_ERROR = 1;
   localparam int unsigned LINK_CNT_REPLAY = 2;
-  localparam int unsigned LINK_CNT_RETRAIN = 3;
   localparam int unsigned LINK_CNT_LOST_WORD = 4;
   localparam int unsigned LINK_CNT_PARTNER_RESET = 5;
   localparam int unsigned LINK_CNT_FLIT_TX = 7;
   localparam int unsigned LINK_TRAINING = 1;
   localparam int unsigned IRQ_LOST_PACKET = 1;
-  localparam int unsigned IRQ_RETRAIN = 2;
   localparam int unsigned IRQ_LOST_WORD = 3;
   localparam int unsigned IRQ_WAKE_ERROR = 12;
   localparam int unsigned SYNC_LOSS_WORDS = 8;  // bad words in a row that drop sync
