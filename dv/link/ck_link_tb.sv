@@ -459,6 +459,9 @@ module ck_link_tb;
   int unsigned     disabled_for [NUM_SIDES];
   int unsigned     wire_count   [NUM_SIDES] [string];
   logic            wire_check_on = 1'b1;
+  logic            was_up       [NUM_SIDES];  // sent a word other than TRAIN since reset
+  logic            resume_due   [NUM_SIDES];  // back in training, no REPLAY yet
+  int unsigned     resumes      [NUM_SIDES];  // returns from training that began with REPLAY
 
   function automatic logic [31:0] crc_prefix(input logic [FLIT_W-1:0] data);
     logic [31:0] crc;
@@ -524,6 +527,34 @@ module ck_link_tb;
     wire_next[side]  = 8'(found_seq + 1);
   endtask
 
+  // Every return from training after the first bring-up must send REPLAY before any sequenced
+  // word, even with nothing to resend.
+  task automatic check_resume(input int unsigned side);
+    case (wire_kind(side))
+      W_TRAIN: if (was_up[side]) resume_due[side] = 1'b1;
+      W_REPLAY: begin
+        if (resume_due[side]) resumes[side]++;
+        resume_due[side] = 1'b0;
+        was_up[side] = 1'b1;
+      end
+      W_HEADER, W_PAYLOAD: begin
+        if (resume_due[side]) begin
+          fail($sformatf("side %0d resumed after training without a REPLAY", side));
+        end
+        resume_due[side] = 1'b0;
+        was_up[side] = 1'b1;
+      end
+      default: was_up[side] = 1'b1;
+    endcase
+  endtask
+
+  task automatic expect_resumes(input int unsigned side, input int unsigned least);
+    if (resumes[side] < least) begin
+      fail($sformatf("side %0d resumed %0d times with a REPLAY, expected at least %0d", side,
+                     resumes[side], least));
+    end
+  endtask
+
   always @(posedge clk) begin
     for (int side = 0; side < NUM_SIDES; side++) begin
       if (!rst_n[side]) begin
@@ -531,6 +562,8 @@ module ck_link_tb;
         wire_known[side]  = 1'b1;
         wire_next[side]   = '0;
         released_at[side] = cycle + 1;
+        was_up[side]      = 1'b0;
+        resume_due[side]  = 1'b0;
         continue;
       end
       disabled_for[side] = enable[side] ? 0 : disabled_for[side] + 1;
@@ -542,6 +575,7 @@ module ck_link_tb;
                        cycle - released_at[side]));
       end
       if (disabled_for[side] > 2) fail($sformatf("side %0d sent a word while disabled", side));
+      check_resume(side);
       check_wire_word(side, phy_tx[side].word);
     end
   end
@@ -919,6 +953,25 @@ module ck_link_tb;
     drain();
     expect_events(1, "retrain", 1);
     expect_events(0, "retrain", 1);
+    expect_resumes(0, 1);
+    expect_resumes(1, 1);
+    expect_no_events(0, "lost_packet");
+    expect_no_events(1, "lost_packet");
+  endtask
+
+  // A burst of bad words: the first draws a NAK and starts a replay, the rest end in a retrain
+  // before the replay is done. The resume must still begin with REPLAY.
+  task automatic test_sync_loss_in_replay();
+    bring_up();
+    send(120, 120);
+    wait_mid_packet(0, 2000);
+    for (int unsigned index = 0; index < 12; index++) phy.corrupt_word(0, index, 60 + index);
+    drain();
+    expect_events(1, "crc_error", 8);
+    expect_events(1, "retrain", 1);
+    expect_events(0, "replay", 1);
+    expect_resumes(0, 1);
+    expect_resumes(1, 1);
     expect_no_events(0, "lost_packet");
     expect_no_events(1, "lost_packet");
   endtask
@@ -1260,7 +1313,9 @@ module ck_link_tb;
     send(6, 6);
     corrupt_next(0, W_HEADER, 1, 33, 3000);
     drain();
-    expect_events(0, "replay", 2);
+    expect_events(0, "replay", 3);
+    expect_resumes(0, 1);
+    expect_resumes(1, 1);
     wait_both_low("the second burst", 5000);
     power_summary();
   endtask
@@ -1783,6 +1838,7 @@ module ck_link_tb;
       "train_tail_error": test_train_tail_error();
       "lost_carrier": test_lost_carrier();
       "wake_replay": test_wake_replay();
+      "sync_loss_in_replay": test_sync_loss_in_replay();
       "lp_entry_credit": test_lp_entry_credit();
       "lp_crc_credit": test_lp_crc_credit();
       "lp_nak": test_lp_nak();
@@ -1816,6 +1872,7 @@ module ck_link_tb;
       line = "";
       foreach (wire_count[side][name]) line = {line, $sformatf(" %s %0d", name, wire_count[side][name])};
       $display("side %0d words on the wire since the last count:%s", side, line);
+      $display("side %0d returns from training begun with REPLAY: %0d", side, resumes[side]);
     end
     errors += source_a.errors + source_b.errors + sink_a.errors + sink_b.errors;
     if (errors == 0) $display("TEST PASSED");

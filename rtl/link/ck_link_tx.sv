@@ -89,6 +89,7 @@ module ck_link_tx
   logic    nak_valid;
   ck_seq_t acked_next;
   logic    timeout;
+  logic    returning;
   logic    resume;
   logic    start_replay;
   ck_seq_t start_seq;
@@ -103,7 +104,7 @@ module ck_link_tx
   end
 
   assign timeout      = link_up && ack_timer == ACK_TIMER_W'(ACK_TIMEOUT - 1);
-  assign resume       = enter_up && unacked != '0;
+  assign resume       = enter_up && returning;
   assign start_replay = !partner_reset && (nak_valid || resume || timeout);
   assign start_seq    = nak_valid ? nak_in : acked;
 
@@ -171,7 +172,8 @@ module ck_link_tx
         ctl_next = lp_ctl;
         arg_next = lp_arg;
       end
-    end else if (replay_active) begin
+    end else if (replay_active && !enter_up) begin
+      // A replay cut off by the retrain waits for the REPLAY marker of the resume.
       slot_next = SLOT_REPLAY;
     end else if (accept) begin
       slot_next = SLOT_NEW;
@@ -225,6 +227,13 @@ module ck_link_tx
       entry_head[next_seq[REPLAY_ADDR_W-1:0]]   <= tx_flit.head;
       entry_poison[next_seq[REPLAY_ADDR_W-1:0]] <= tx_flit.poison;
     end
+  end
+
+  // Every return from training, after a loss of sync or a wake, resumes with a REPLAY marker even
+  // with nothing to resend. Only the first bring-up after reset leaves it out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) returning <= 1'b0;
+    else if (enter_up) returning <= 1'b1;
   end
 
   // SEQUENCE STATE UPDATE
