@@ -391,6 +391,3 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   - `top_interrupts`: a receive message whose write responses are held for 3,000 cycles with
     MSG_TIMEOUT at 250 never times out. It completes OK with an ACK once the responses return,
     after its sender has completed it with TIMEOUT, and `rx_timeout` is not counted.
-  - `top_sconn_reset`: entries that were complete when RCONN_RESET was applied send their ACKs with
-    the connection's new generation. The sender then takes the ACK of an old message for the new
-    message with the same sequence number, which completes before its own ACK arrives.
