@@ -68,6 +68,13 @@ utilisation, which a unit with many pins needs lowered so that its pins fit arou
 ``PLACE_DENS`` (0.55 by default) sets the placement density. A unit whose logic congests the
 router locally needs it lowered together with ``CORE_UTIL``, because the placer packs the cells
 to that density however large the core is.
+``HOLD_MARGIN`` (5 ps by default) is the margin to which hold is repaired after clock tree
+synthesis and after global routing. ``HOLD_MARGIN_GRT`` replaces it in the repair after global
+routing alone, which is the last repair before detailed routing. The flow has no repair on the
+detailed route's parasitics, so a unit whose hold slack falls between global and detailed
+routing needs the larger margin there. Raising ``HOLD_MARGIN`` instead also raises the repair
+after clock tree synthesis, which runs on placement parasitics, and for ``ck_ibuf`` at 30 ps
+that repair stopped at the flow's buffer limit.
 ``HOLD_MARGIN=-1000`` leaves hold unrepaired, so that a run whose hold repair would stop at the
 flow's buffer limit still ends, and the report then fails on hold.
 
@@ -159,7 +166,7 @@ ck_obuf        9,905   1,314.9  45.5 %     386.4     11.3    1081.7      2.9  ro
 ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  routed, 0 DRC      pass
 ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass
 ck_xbar       16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
-ck_ibuf       18,454   7,798.0  36.4 %      62.4     -6.0     694.0    -15.9  routed, 0 DRC      fails hold
+ck_ibuf       20,884   7,975.2  37.2 %      67.7     39.6     698.8      3.9  routed, 0 DRC      pass
 ck_link       15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass
 ck_swalloc    34,478   3,458.9  48.7 %    -394.9     13.3     466.7    -17.6  not reached        stopped
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
@@ -172,7 +179,8 @@ unit        command                                                             
 ck_obuf     ``make pnr UNIT=ck_obuf NUM_CORES=2``                                earlier      68 min
 ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                 earlier
 ck_xbar     ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``                   ``58b7a99``
-ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``af3cdad``  about 95 min
+ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``e4ae9ea``  184 min
+            ``HOLD_MARGIN_GRT=25 CTS_SNAPSHOTS=1``
 ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``5e7785a``  65 min
 ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             ``c09d70e``  stopped, 112 min
 ==========  ===================================================================  ===========  =============
@@ -189,16 +197,51 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
 - ``ck_xbar`` stopped in pin placement at ``CORE_UTIL=25`` and at 18, because its 4,258 pins need
   a core perimeter of 409 um. At 12 it passes every check. It has no flops, so its hold slack is
   that of its ports.
-- ``ck_ibuf`` (two 256 x 256 macros) was first run on ``c09d70e``. It needed 1,733 hold buffers
-  after clock tree synthesis and 65 after global routing, which ended with no overflow at 10 %
-  average use, and detailed routing ended its first iteration after 79 minutes with 4,966
-  violations, 2,106 of them end-of-line keep-out on M2. That run was stopped in its second
-  iteration. The run of ``af3cdad`` (the same ``ck_ibuf``, with the x4 clock gate cell), on a
-  less loaded machine, routed to no violation and no unrouted net and meets setup at both
-  corners, but its report fails on hold after detailed routing, by 6.0 ps (WC) and 15.9 ps (BC).
-  Hold was repaired with the default 5 ps margin on global-route parasitics, and the detailed
-  route's parasitics took that away. A run from clock tree synthesis with ``HOLD_MARGIN=30`` was
-  started on the same placement and had not ended when these results were due.
+- ``ck_ibuf`` (two 256 x 256 macros) was first run on ``c09d70e``. Detailed routing ended its
+  first iteration after 79 minutes with 4,966 violations, and that run was stopped in its second
+  iteration. The run of ``af3cdad`` (the same ``ck_ibuf``, with the x4 clock gate cell) routed
+  to no violation and met setup, but failed hold after detailed routing by 6.0 ps (WC) and
+  15.9 ps (BC). Its hold had been repaired to the default 5 ps margin on global-route
+  parasitics. Runs from clock tree synthesis with ``HOLD_MARGIN=30`` (stopped at the buffer
+  limit, ``RSZ-0060``, after about 3,700 buffers) and 15 (not ended in time) were made on the
+  same placement. No report of these runs was kept.
+- The run of ``e4ae9ea`` (the same ``ck_ibuf``) keeps 5 ps after clock tree synthesis and repairs
+  to 25 ps after global routing (``HOLD_MARGIN_GRT=25``). We looked at hold on the database saved
+  before the first repair (``CTS_SNAPSHOTS=1``) and on the global-route database:
+
+  - Before repair, 1,372 endpoints were below 5 ps at BC and 11 at WC. 1,108 of them are flops
+    that hold their value through a multiplexer from their own output, because the library has
+    no flop with an enable. Such a loop has only the flop's clock to output delay and the
+    multiplexer against the 50 ps clock uncertainty, and had 1 ps to 5 ps of slack at BC, mostly
+    in the slot tables (``slot_route``, ``slot_dst``, ``slot_bank`` and ``slot_poison``). The
+    worst endpoints were ``bid`` flops (down to -43 ps at BC) and the reset removal checks
+    (-5.5 ps at WC). The repair added 1,527 buffers in 45 s.
+  - Every ``in_flit`` data bit goes to the write data pins of both macros without logic. The
+    macros' hold time is 50 ps at both corners, because the same fakeram library serves both,
+    and with the clock uncertainty and the 50 ps minimum input delay each bit needs at least
+    50 ps of delay beyond the skew between the reference flop and the macro clock. On
+    placement parasitics these pins had 4 ps to 10 ps of slack at BC after the first repair.
+  - On global-route parasitics the same pins of bank 0 fell to -18 ps (BC). The reference flop's
+    clock arrived 25 ps earlier than on placement parasitics (165 ps instead of 190 ps at BC),
+    almost all of it in the net from the clock port to the first buffer of the flops' tree,
+    while the macros' branch (five delay buffers and the macro's clock gate) stayed near
+    163 ps. The inputs are timed from that flop, so every input to macro path lost the
+    difference.
+  - The repair after global routing found 1,966 endpoints below 25 ps and added 2,817 buffers in
+    10.5 minutes. It left +24.1 ps of hold and +9.6 ps of setup on global-route parasitics. The
+    worst setup path runs from ``in_flit`` through the route logic to ``arrive_bid``, an input
+    to output path that carries the reference flop's clock insertion (281 ps at WC) on top of
+    the 700 ps input and output delays.
+
+  - Detailed routing took 141 minutes and seven iterations (5,258 violations after the first,
+    then 765, 449, 12, 1, 1 and none), with a peak of 8.7 GB, on a machine loaded to about one
+    and a half times its eight cores. The report passes every check. On the extracted
+    parasitics hold is +39.6 ps (WC) and +3.9 ps (BC), so detailed routing took about 20 ps of
+    hold at BC, as in the run of ``af3cdad``. The endpoints below 10 ps are all macro pins: 14
+    ``wd_in`` pins fed by ``in_flit`` (the worst at +3.9 ps), one ``addr_in`` and one ``ce_in``.
+  - The unit has 4,344 hold buffers, 21 % of its cells, and its cell area is 2.3 % above that
+    of the run of ``af3cdad``. The margin of 25 ps was chosen for this run, not derived, and
+    with 3.9 ps left at BC a margin of 20 ps would probably not have been enough.
 - ``ck_link`` (one 64 x 256 macro) had failed global routing on an earlier design, with 531
   overflows at 19 % average use at the default ``CORE_UTIL`` of 40 and placement density 0.55.
   Its 1,280 pins need only about 125 um of core perimeter, so the pins were not the limit and the

@@ -44,4 +44,11 @@ export MACRO_PLACE_HALO = 2 2
 # flow's buffer limit still ends and the report shows the hold slack it has.
 HOLD_MARGIN ?= 5
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN)
+# HOLD_MARGIN_GRT replaces the margin in the repair after global routing alone, the last repair
+# before detailed routing, whose parasitics can take more hold slack than the global route
+# estimated. Each flow step runs as its own make goal, so the goal selects the margin.
+HOLD_MARGIN_GRT ?= $(HOLD_MARGIN)
+ifneq ($(filter do-5_1_grt,$(MAKECMDGOALS)),)
+export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_GRT)
+endif
 export SETUP_SLACK_MARGIN = 0

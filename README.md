@@ -163,7 +163,7 @@ other units and the PHY inputs are timed from the clock pin of one of the unit's
 | `ck_obuf` | 9,905 | 1,315 | 46 % | +386 / +1,082 | +11 / +2.9 | routed, no DRC violation, report passes (earlier design) |
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
 | `ck_link` | 15,204 | 3,834 | 27 % | +738 / +1,034 | +4.2 / +1.0 | routed, no DRC violation, report passes (`CORE_UTIL=25 PLACE_DENS=0.45`, x1 clock gate cell) |
-| `ck_ibuf` | 18,454 | 7,798 | 36 % | +62 / +694 | -6.0 / -15.9 | routed, no DRC violation, fails hold after routing (`CORE_UTIL=35`) |
+| `ck_ibuf` | 20,884 | 7,975 | 37 % | +68 / +699 | +40 / +3.9 | routed, no DRC violation, report passes (`CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 4,344 hold buffers) |
 | `ck_swalloc` | 34,478 | 3,459 | 49 % | -395 / +467 | +13 / -18 | fails setup on `req` to `take` in one cycle (-339 ps after repair); stopped before routing |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
 | `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left |
