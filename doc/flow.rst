@@ -232,7 +232,6 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
     worst setup path runs from ``in_flit`` through the route logic to ``arrive_bid``, an input
     to output path that carries the reference flop's clock insertion (281 ps at WC) on top of
     the 700 ps input and output delays.
-
   - Detailed routing took 141 minutes and seven iterations (5,258 violations after the first,
     then 765, 449, 12, 1, 1 and none), with a peak of 8.7 GB, on a machine loaded to about one
     and a half times its eight cores. The report passes every check. On the extracted
