@@ -387,6 +387,19 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 - `.ci/run` on a clean clone with an empty HOME on 8 cores, shared with a synthesis, a layout and
   a torus run, took 29 minutes (272 passed, 0 failed). The starvation bound proof takes about 12
   minutes of it on one core.
+- Top-level gaps. The two-node bench does not yet drive the `wake_error` interrupt source (it
+  needs a PHY fault), the interrupt bits of `nack_sent` and of the link sources (partner reset,
+  lost word, lost packet), an event and a clearing write at the same edge, a 1 MiB message, the
+  `partner_fresh` status bit, a receive connection reset of eager traffic in mid-run, a send
+  connection reset with commands still queued, nonzero reserved bits in a command and reset
+  pulses shorter than 3 cycles. No top-level row hits idle entry with a credit return outstanding
+  reliably (the link bench does). The specification gives no longest PHY wake delay, so the
+  wake rows use 1,000 cycles, and no delay for `LINK_STATUS` after a return from training.
+- A REPLAY marker that arrives while the receiving end is still training only ends its training,
+  so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
+  return costs an extra replay.
+- The assertions of `ck_xbar` and `ck_inject_cmdq` sit in generate blocks in the middle of the
+  module rather than at its end.
 - Known failures (rows marked `xfail` in `dv/top/tests.list`):
   - `top_interrupts`: a receive message whose write responses are held for 3,000 cycles with
     MSG_TIMEOUT at 250 never times out. It completes OK with an ACK once the responses return,
