@@ -161,7 +161,7 @@ ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  ro
 ck_xbar       16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
 ck_ibuf       18,454   7,798.0  36.4 %      62.4     -6.0     694.0    -15.9  routed, 0 DRC      fails hold
 ck_link       15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass
-ck_swalloc    34,478   3,458.9  48.7 %    -394.9     13.3     466.7    -17.6  not reached        stopped
+ck_swalloc    34,490   3,527.1  45.1 %    -143.5                         5.0  not reached        stopped
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
 The commands, the design each run was on and the run times were:
@@ -174,7 +174,7 @@ ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                
 ck_xbar     ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``                   ``58b7a99``
 ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``af3cdad``  about 95 min
 ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``5e7785a``  65 min
-ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             ``c09d70e``  stopped, 112 min
+ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             ``0c8e8e1``  stopped, 68 min
 ==========  ===================================================================  ===========  =============
 
 - The reference flop of ``ck_obuf`` was chosen among the flops without an asynchronous reset
@@ -215,17 +215,22 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
   bit whose data input is an AND gate with one input on a tie-low cell, so it is never set and
   has no timing. The report now also counts a pin that the tie cells hold at a constant through
   logic as tied off, and with that change it passes every check on the same database.
-- ``ck_swalloc`` took 38 minutes to synthesize, most of it in Yosys's resource sharing and ABC.
-  Its worst setup path runs from a ``req`` input to a ``take`` output in the same cycle, through
-  about 1,510 ps of allocator logic (WC, after clock tree synthesis, placement parasitics). With
-  700 ps of input delay from the reference flop (200 ps after the edge) and 700 ps of output
-  delay, the path has -395 ps of slack, and setup repair after clock tree synthesis stays near
-  -339 ps. The unit's split of the cycle, a quarter on each side, does not hold for this path,
-  which inside the block runs from the VC allocator (``vc_req``) through the switch allocator to
-  the output units and credit counters in one cycle, and meets timing in ``make synth``. The run
-  was stopped after 20 minutes of that repair. Its row gives the cells and area after placement
-  and the slack after clock tree synthesis without repair, both from a copy of its placed
-  database.
+- ``ck_swalloc`` synthesizes in 7 minutes, 6 of them in ABC. Its decoders are built from
+  compares, so Yosys's resource sharing, which took most of the 38 minutes of the earlier design,
+  finds little to share. The worst setup paths still run from a ``req`` input to a ``grant`` or
+  ``take`` output in the same cycle, through one arbiter at the input and one at the output.
+  OpenSTA on the synthesis netlist gives them +127 ps and +163 ps (WC, ideal clock, so the
+  reference flop launches at the edge). After clock tree synthesis, which delays the reference
+  flop and so every input, the worst slack is -264 ps (-395 ps on the earlier design) on 159
+  endpoints, all of them ``grant`` and ``take`` bits. Setup repair took 29 minutes and left
+  -143 ps on 118 endpoints (``req[621]`` to ``grant[90]``, 1,251 ps of logic against 1,510 ps
+  before), and the run was stopped in global routing. The 131 ps gained before repair came from
+  choosing each input's old head a cycle ahead and from the parallel form of ``ck_rr_arb`` and
+  ``ck_age_arb`` (``PARALLEL``) in the switch allocator. Inside the block the same paths end in the input
+  buffers, the output units' credit counters and ``ck_router``'s counters, and ``make synth``
+  gave them +419 ps on the earlier design. The row gives the cells, area and slack after clock
+  tree synthesis and its repair. ``make gate-test GATE_UNIT=ck_swalloc`` passes on this
+  synthesis netlist (29,325 cells, 465 s build, 8 s run).
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
 The whole block after synthesis (``make synth``) has the following cells per unit, with macros

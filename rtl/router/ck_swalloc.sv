@@ -416,10 +416,10 @@ module ck_swalloc
     hold_flits_next = hold_flits;
     in_won          = '0;
     // An input asks one output, so at most one output picks it. Its grant fields are its own
-    // pick, or its hold, and only the valid bit waits for the output stage. A hold
-    // gives way in the cycle in which its input picks, which is known before the output stage,
-    // and in the cycle after a grant to its own VC, because the input buffer takes that packet
-    // off the list only then.
+    // pick, or its hold, and only the valid bit waits for the output stage. A hold gives way in
+    // the cycle in which its input picks, which is known before the output stage, and in the
+    // cycle after a grant to its own VC, because the input buffer takes that packet off the
+    // list only then.
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
       ck_grant_t chosen;
       logic      won_now;

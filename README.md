@@ -54,9 +54,11 @@ active-low reset.
   per-VC packet credits, reservations and a shared pool. VC requests, including the adaptive
   port choice and the credit check, are registered a cycle ahead of switch allocation, and a
   grant reaches the input buffer's lists a cycle later, so switch allocation sees only
-  registered inputs. Adaptive packets prefer the productive port whose link has fewer packets
-  outstanding downstream, and the other VCs of an input may bid while the output it holds waits
-  for a late flit.
+  registered inputs. The switch allocator chooses each input's next old head a cycle ahead, and
+  its round-robin and age arbiters compare every pair of requesters in parallel, so a request
+  reaches its grant through one arbiter at the input and one at the output. Adaptive packets
+  prefer the productive port whose link has fewer packets outstanding downstream, and the other
+  VCs of an input may bid while the output it holds waits for a late flit.
 - Network interface: four command queues, send connections with windows, generations and 16-bit
   sequence numbers; eager messages on the ordered class; rendezvous above `EAGER_MAX` in adaptive
   mode (RTS on the ordered class, CTS on the adaptive response class, DATA on the adaptive VCs
@@ -164,7 +166,7 @@ other units and the PHY inputs are timed from the clock pin of one of the unit's
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
 | `ck_link` | 15,204 | 3,834 | 27 % | +738 / +1,034 | +4.2 / +1.0 | routed, no DRC violation, report passes (`CORE_UTIL=25 PLACE_DENS=0.45`, x1 clock gate cell) |
 | `ck_ibuf` | 18,454 | 7,798 | 36 % | +62 / +694 | -6.0 / -15.9 | routed, no DRC violation, fails hold after routing (`CORE_UTIL=35`) |
-| `ck_swalloc` | 34,478 | 3,459 | 49 % | -395 / +467 | +13 / -18 | fails setup on `req` to `take` in one cycle (-339 ps after repair); stopped before routing |
+| `ck_swalloc` | 34,490 | 3,527 | 45 % | -143 / not read | +5.0, worst of both | fails setup on `req` to `grant` and `take` in one cycle (-264 ps before repair); stopped in global routing |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
 | `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left |
 | `ck_eject_reduced`, `ck_inject_reduced` | 36,258, 37,645 after synthesis | | | | | not run, above the 35,000 cells this machine routes beside other jobs |
@@ -347,13 +349,17 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 - `make pnr` passes for `ck_pwr`, `ck_obuf`, `ck_xbar`, `ck_link` and the reduced `ck_vcalloc`
   only, so release 1.0 is not named. `ck_ibuf` routes with no DRC violation and meets setup, but misses
   hold after detailed routing by 6.0 ps (WC) and 15.9 ps (BC), because hold was repaired with a
-  5 ps margin on global-route parasitics. `ck_swalloc` fails setup by 339 ps after
-  repair on its path from a `req` input to a `take` output, because the unit run gives 700 ps to
-  the logic on each side while the allocator logic takes about 1,510 ps after placement. Inside
-  the block the same path runs from the VC allocator's grant register through the switch
-  allocator to the output units' credit counters and `ck_router`'s counters in one cycle, and it
-  is among the block's worst paths in `make synth` (+419 ps before placement), so a layout of the whole
-  router would likely fail it too. The fix is a register on that path in the RTL. `ck_csr_reduced`
+  5 ps margin on global-route parasitics. `ck_swalloc` fails setup by 143 ps after
+  repair (-264 ps after clock tree synthesis, against -395 ps on the earlier design) on its paths
+  from a `req` input to a `grant` or `take` output. The unit run gives 700 ps to the
+  logic on each side, and a request still passes an arbiter at the input and one at the output
+  in the same cycle. Inside the block these paths run from the VC allocator's request register
+  through the switch allocator to the input buffers, the output units' credit counters and
+  `ck_router`'s counters, and `make synth` gave them +419 ps before placement on the earlier
+  design. A register on `take` alone would not help, because `grant` carries the same
+  arbitration. The remaining fix is to choose each input's VC a cycle ahead, with a same-cycle
+  path only for a head that arrives at an idle input, so that the zero-load latency stays at 4
+  cycles. `ck_csr_reduced`
   did not finish detailed routing, and `ck_eject` and `ck_inject` stay above 36,000 cells at
   their smallest configurations (their fixed beat FIFOs, packet cutter and tracker of 64, the
   smallest that maps to a macro), which this machine cannot route beside other jobs. The reduced
