@@ -54,9 +54,11 @@ active-low reset.
   per-VC packet credits, reservations and a shared pool. VC requests, including the adaptive
   port choice and the credit check, are registered a cycle ahead of switch allocation, and a
   grant reaches the input buffer's lists a cycle later, so switch allocation sees only
-  registered inputs. Adaptive packets prefer the productive port whose link has fewer packets
-  outstanding downstream, and the other VCs of an input may bid while the output it holds waits
-  for a late flit.
+  registered inputs. The switch allocator chooses each input's next old head a cycle ahead, and
+  its round-robin and age arbiters compare every pair of requesters in parallel, so a request
+  reaches its grant through one arbiter at the input and one at the output. Adaptive packets
+  prefer the productive port whose link has fewer packets outstanding downstream, and the other
+  VCs of an input may bid while the output it holds waits for a late flit.
 - Network interface: four command queues, send connections with windows, generations and 16-bit
   sequence numbers; eager messages on the ordered class; rendezvous above `EAGER_MAX` in adaptive
   mode (RTS on the ordered class, CTS on the adaptive response class, DATA on the adaptive VCs
@@ -164,7 +166,7 @@ other units and the PHY inputs are timed from the clock pin of one of the unit's
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
 | `ck_link` | 15,204 | 3,834 | 27 % | +738 / +1,034 | +4.2 / +1.0 | routed, no DRC violation, report passes (`CORE_UTIL=25 PLACE_DENS=0.45`, x1 clock gate cell) |
 | `ck_ibuf` | 20,884 | 7,975 | 37 % | +68 / +699 | +40 / +3.9 | routed, no DRC violation, report passes (`CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 4,344 hold buffers) |
-| `ck_swalloc` | 34,478 | 3,459 | 49 % | -395 / +467 | +13 / -18 | fails setup on `req` to `take` in one cycle (-339 ps after repair); stopped before routing |
+| `ck_swalloc` | 34,490 | 3,527 | 45 % | -143 / not read | +5.0, worst of both | fails setup on `req` to `grant` and `take` in one cycle (-264 ps before repair); stopped in global routing |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
 | `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left |
 | `ck_eject_reduced`, `ck_inject_reduced` | 36,258, 37,645 after synthesis | | | | | not run, above the 35,000 cells this machine routes beside other jobs |
@@ -347,24 +349,30 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   not proved against `ck_vcalloc`. The input buffer proofs are bounded at 8 and 9 steps, because the ninth step
   of the slot proof did not finish in several minutes. Link recovery after an ACK timeout, a
   repeated NAK or a keepalive is not covered, because those timers run 128 to 256 cycles.
-- `make pnr` passes for `ck_pwr`, `ck_obuf`, `ck_xbar`, `ck_link` and the reduced `ck_vcalloc`
-  only, so release 1.0 is not named. `ck_ibuf` routes with no DRC violation and meets setup, but misses
-  hold after detailed routing by 6.0 ps (WC) and 15.9 ps (BC), because hold was repaired with a
-  5 ps margin on global-route parasitics. `ck_swalloc` fails setup by 339 ps after
-  repair on its path from a `req` input to a `take` output, because the unit run gives 700 ps to
-  the logic on each side while the allocator logic takes about 1,510 ps after placement. Inside
-  the block the same path runs from the VC allocator's grant register through the switch
-  allocator to the output units' credit counters and `ck_router`'s counters in one cycle, and it
-  is among the block's worst paths in `make synth` (+419 ps before placement), so a layout of the whole
-  router would likely fail it too. The fix is a register on that path in the RTL. `ck_csr_reduced`
-  did not finish detailed routing, and `ck_eject` and `ck_inject` stay above 36,000 cells at
-  their smallest configurations (their fixed beat FIFOs, packet cutter and tracker of 64, the
-  smallest that maps to a macro), which this machine cannot route beside other jobs. The reduced
-  `ck_vcalloc` keeps one input port's logic of eight against the full output state, so the
-  fanout on its inputs is lower than in the unit. The reduced tops were not simulated. `ck_pwr`
-  and `ck_obuf` were laid out on earlier designs, `ck_link` with the x1 clock gate cell that the
-  wrapper no longer uses, so `ck_ibuf` is the only unit laid out with the x4 cell. The SRAM clocks still pass
-  two clock gates in series (the unit's and the macro's own).
+- `make pnr` passes for `ck_pwr`, `ck_obuf`, `ck_xbar`, `ck_link`, `ck_ibuf` and the reduced
+  `ck_vcalloc` only, so release 1.0 is not named. `ck_ibuf` passes with hold repaired to a 25 ps
+  margin after global routing (`HOLD_MARGIN_GRT=25`) and keeps 3.9 ps at the fast corner, on the
+  write-data pins of its macros, which the library gives a 50 ps hold time. 4,344 of its 20,884
+  cells are hold buffers, 1,108 endpoints of them flops that hold their value through a
+  multiplexer, because the library has no flop with an enable. `ck_swalloc` fails setup by 143 ps
+  after repair (-264 ps after clock tree synthesis, against -395 ps on the earlier design) on its
+  paths from a `req` input to a `grant` or `take` output. The unit run gives 700 ps to the logic
+  on each side, and a request still passes an arbiter at the input and one at the output in the
+  same cycle. Inside the block these paths run from the VC allocator's request register through
+  the switch allocator to the input buffers, the output units' credit counters and `ck_router`'s
+  counters, and `make synth` gave them +419 ps before placement on the earlier design. A
+  register on `take` alone would not help, because `grant` carries the same arbitration. The
+  remaining fix is to choose each input's VC a cycle ahead, with a same-cycle path only for a
+  head that arrives at an idle input, so that the zero-load latency stays at 4 cycles.
+  `ck_csr_reduced` did not finish detailed routing, and `ck_eject` and `ck_inject` stay above
+  36,000 cells at their smallest configurations (their fixed beat FIFOs, packet cutter and
+  tracker of 64, the smallest that maps to a macro), which this machine cannot route beside other
+  jobs. The reduced `ck_vcalloc` keeps one input port's logic of eight against the full output
+  state, so the fanout on its inputs is lower than in the unit. The reduced tops were not
+  simulated. `ck_pwr` and `ck_obuf` were laid out on earlier designs, `ck_link` with the x1 clock
+  gate cell that the wrapper no longer uses, and `ck_ibuf` on `e4ae9ea`, whose `ck_ibuf` is the
+  one that lands. The SRAM clocks still pass two clock gates in series (the unit's and the
+  macro's own), which adds skew on the path from the links to the macros' write data.
 - `make gate-test` covers each unit netlist in its own run, not the whole block at once, which
   is too slow in both simulators. The flow synthesizes `ck_obuf` and `ck_ibuf` for port X+ only,
   so the two host outputs and the inputs other than X+ keep their RTL in that test. The
