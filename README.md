@@ -128,7 +128,7 @@ timing processes take gcc too long to optimize.
 | 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.3 % over 190,000 cycles (47.2 % on the design before the allocation split), no loss, duplication or deadlock; over 17,000 cycles 48.4 % (47.7 % before the current allocation rules), ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | no loss: 47.6 % without and 48.0 % with errors (100,000-cycle windows, same seed, 83 words with injected errors), a gain of 1.0 % that is drift between windows | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +410.8 ps (700,630 cells, 150,820 um2); +373.6 ps on the design before the clock gate wrapper moved to the x4 cell | `make synth` |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +410.8 ps (700,630 cells, 150,820 um2) on `a5e1f08`, before the switch allocator, link and network interface changes that land with it | `make synth` |
 | idle power over power under load | at most 10 % | 23.5 % (27.58 mW load, 6.48 mW idle), on the design of `a5e1f08` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 11.8 % (3.26 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 12.3 % (3.39 mW), same run | `make power` |
@@ -136,7 +136,7 @@ timing processes take gcc too long to optimize.
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 107 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
-Cells, area and worst setup slack per unit, from `make synth` of this design:
+Cells, area and worst setup slack per unit, from `make synth` of `a5e1f08`:
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
@@ -173,17 +173,17 @@ other units and the PHY inputs are timed from the clock pin of one of the unit's
 
 `make gate-test` runs the two-node top-level test `single` (8 KB each way) once per unit, with
 the unit's synthesized netlist in place of its RTL in both nodes, the platform's combinational
-cell models, the project's SRAM models and the project's models of the three sequential cells the
-netlists use (see Known issues). Every run ends with TEST PASSED after 1,958 cycles.
+cell models, the project's SRAM models and the project's models of the sequential cells the
+netlists use (see Known issues). Every run ends with TEST PASSED.
 
-| unit | netlist from the layout flow's synthesis of this design | instances per node on the netlist | build | run | result |
+| unit | netlist from the layout flow's synthesis (of `a93bda1` unless given) | instances per node on the netlist | build | run | result |
 |---|---|---|---|---|---|
 | `ck_pwr` | 1,665 cells | 1 of 1 | 94 s | 2 s | pass |
 | `ck_obuf` | 8,228 cells | 6 of 8 (the link outputs) | 409 s | 4 s | pass |
 | `ck_xbar` | 13,389 cells | 1 of 1 | 314 s | 3 s | pass |
-| `ck_swalloc` | 26,610 cells | 1 of 1 | 268 s | 3 s | pass |
+| `ck_swalloc` | 29,325 cells (`0c8e8e1`, the allocator that lands) | 1 of 1 | 465 s | 8 s | pass |
 | `ck_ibuf` | 15,180 cells, 2 macros | 1 of 8 (input X+) | 136 s | 2 s | pass |
-| `ck_link` | 12,292 cells, 1 macro | 6 of 6 | 241 s | 2 s | pass |
+| `ck_link` | 12,292 cells, 1 macro (before the resume change of `ck_link_tx`) | 6 of 6 | 241 s | 2 s | pass |
 
 The top bench leaves out its probes of the power manager's clock gates when the `ck_pwr`
 netlist replaces the RTL, because the netlist has no such nets, and only `single` runs there.
@@ -370,7 +370,7 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   jobs. The reduced `ck_vcalloc` keeps one input port's logic of eight against the full output
   state, so the fanout on its inputs is lower than in the unit. The reduced tops were not
   simulated. `ck_pwr` and `ck_obuf` were laid out on earlier designs, `ck_link` with the x1 clock
-  gate cell that the wrapper no longer uses, and `ck_ibuf` on `e4ae9ea`, whose `ck_ibuf` is the
+  gate cell that the wrapper no longer uses, and `ck_ibuf` on `e4ae9ea`, whose `ck_ibuf.sv` is the
   one that lands. The SRAM clocks still pass two clock gates in series (the unit's and the
   macro's own), which adds skew on the path from the links to the macros' write data.
 - `make gate-test` covers each unit netlist in its own run, not the whole block at once, which
