@@ -117,7 +117,7 @@ timing processes take gcc too long to optimize.
 |---|---|---|---|
 | header through the router at zero load | at most 4 cycles | 4 cycles | `router_latency` |
 | command to first flit on a torus link, memory at minimum latency | at most 14 cycles | 10 cycles | `top_latency` |
-| single router, uniform random maximum packets, lowest output | 85 % on every run | 86.9 % to 90.4 % over eight seeds, 20,000-cycle window | `router_throughput`, `router_throughput_2` to `_8` |
+| single router, uniform random maximum packets, lowest output | 85 % on every run | 88.0 % to 91.1 % over eight seeds, 20,000-cycle window | `router_throughput`, `router_throughput_2` to `_8` |
 | AXI read data channel busy, injection at full load | 95 % | 100 % eager, 100 % with rendezvous | `inject_unit_throughput`, `inject_unit_rdv_throughput` |
 | AXI write channel busy, both host outputs loaded | 95 % | 100 % (5,120 beats in 5,120 cycles) | `eject_unit_throughput` |
 | link words other than headers and payload, both directions at full rate | none needed | 0.00 %, no replay-buffer stall | `link_unit_full_rate` |
@@ -125,16 +125,16 @@ timing processes take gcc too long to optimize.
 | command to first flit after every link and host port was in low power | none set | 73 cycles | `top_idle_resume` |
 | rumur models of link retry, credits and low power | no error | no error in six runs (0.96 M to 7.1 M states) | `make model` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
-| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.3 % over 190,000 cycles (47.2 % on the design before the allocation split), no loss, duplication or deadlock; over 17,000 cycles 48.4 % (47.7 % before the current allocation rules), ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
+| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 48.0 % over 190,000 cycles, no loss, duplication or deadlock; over 17,000 cycles 48.0 %, ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
-| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | no loss: 47.6 % without and 48.0 % with errors (100,000-cycle windows, same seed, 83 words with injected errors), a gain of 1.0 % that is drift between windows | `make torus` (`torus_432_load_errors`) |
+| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 2.0 %: 48.1 % without and 47.2 % with errors (100,000-cycle windows, same seed, 85 words with injected errors, 2,322 words replayed) | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +410.8 ps (700,630 cells, 150,820 um2) on `a5e1f08`, before the switch allocator, link and network interface changes that land with it | `make synth` |
 | idle power over power under load | at most 10 % | 23.5 % (27.58 mW load, 6.48 mW idle), on the design of `a5e1f08` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 11.8 % (3.26 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 12.3 % (3.39 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 97.8 % of lines (2,732 of 2,794), 97.6 % of branches (992 of 1,016), 192 runs | `make coverage` |
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
-| torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 540 and 60 to 107 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
+| torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
 Cells, area and worst setup slack per unit, from `make synth` of `a5e1f08`:
 
@@ -246,9 +246,9 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     signal of the same name in the simulation and keep OpenSTA's default activity. Their own
     power is 0.01 mW, but the logic they drive is timed as if they toggled, which may explain
     the 0.22 mW of the send side's credit logic at idle.
-- The 4 x 4 x 2 torus accepts 47.3 % of bisection capacity at full offered load against the target
+- The 4 x 4 x 2 torus accepts 48.0 % of bisection capacity at full offered load against the target
   of 55 % (`make torus`, 190,000 cycles, this design). One AXI read and one write beat per cycle
-  per node cap this message mix at 58.9 %, and the nodes read in only 80.4 % of cycles. The
+  per node cap this message mix at 58.9 %, and the nodes read in only 81.6 % of cycles. The
   stall probes (`+breakdown`, set in `torus_432_load_short` and `make torus`) split the cycles
   in which a head packet waits at a router input as below, in % of cycles and as the mean over
   the 32 nodes of that run. An input that is sending is joined to an output and reads a flit,
@@ -256,21 +256,21 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 
   | input | head waiting | granted | sending | joined, no read | no output VC | lost allocation | output joined elsewhere | output held elsewhere | hold rule | clock off | other |
   |---|---|---|---|---|---|---|---|---|---|---|---|
-  | X+ | 78.1 | 5.8 | 33.5 | 5.2 | 10.5 | 0.9 | 18.8 | 0.5 | 0.3 | 0.0 | 2.6 |
-  | X- | 79.1 | 5.8 | 33.3 | 5.3 | 11.5 | 0.9 | 18.8 | 0.5 | 0.3 | 0.0 | 2.7 |
-  | Y+ | 74.4 | 5.8 | 31.8 | 5.9 | 7.2 | 0.9 | 19.5 | 0.6 | 0.3 | 0.0 | 2.5 |
-  | Y- | 74.7 | 5.8 | 32.2 | 6.0 | 6.9 | 0.9 | 19.5 | 0.6 | 0.3 | 0.0 | 2.6 |
-  | Z+ | 35.2 | 2.9 | 9.2 | 2.4 | 4.1 | 0.7 | 14.1 | 0.7 | 0.0 | 0.0 | 1.1 |
-  | Z- | 34.9 | 2.9 | 9.0 | 2.5 | 3.9 | 0.7 | 14.2 | 0.7 | 0.0 | 0.0 | 1.0 |
-  | H0 | 55.3 | 5.6 | 19.5 | 0.0 | 18.4 | 0.6 | 8.3 | 0.3 | 0.1 | 0.0 | 2.6 |
-  | H1 | 58.5 | 5.7 | 20.3 | 0.0 | 20.5 | 0.6 | 8.3 | 0.3 | 0.1 | 0.0 | 2.7 |
+  | X+ | 79.4 | 5.9 | 34.5 | 5.5 | 9.9 | 0.9 | 19.2 | 0.5 | 0.3 | 0.0 | 2.5 |
+  | X- | 80.6 | 5.9 | 34.4 | 5.5 | 11.1 | 1.0 | 19.2 | 0.6 | 0.3 | 0.0 | 2.6 |
+  | Y+ | 76.8 | 5.9 | 33.2 | 6.4 | 7.3 | 0.9 | 20.0 | 0.6 | 0.3 | 0.0 | 2.4 |
+  | Y- | 75.7 | 5.9 | 33.2 | 6.3 | 6.5 | 0.9 | 19.8 | 0.6 | 0.3 | 0.0 | 2.2 |
+  | Z+ | 35.1 | 3.0 | 9.3 | 2.5 | 4.0 | 0.7 | 14.3 | 0.7 | 0.0 | 0.0 | 0.7 |
+  | Z- | 35.1 | 2.9 | 9.1 | 2.6 | 3.8 | 0.7 | 14.5 | 0.7 | 0.0 | 0.0 | 0.7 |
+  | H0 | 55.6 | 5.7 | 19.9 | 0.0 | 18.2 | 0.6 | 8.5 | 0.3 | 0.1 | 0.0 | 2.2 |
+  | H1 | 58.3 | 5.7 | 20.6 | 0.0 | 20.0 | 0.7 | 8.4 | 0.3 | 0.1 | 0.0 | 2.5 |
 
   - The hold rule, lost allocations, held outputs and clock gating together cost under 2 % of
     cycles at every input. The largest loss is a head whose output is joined to another input
     while no other VC of its input can bid for a free output (14 to 20 % of cycles on the link
     inputs).
   - Heads without an output VC are mostly ordered packets waiting for a dateline VC credit, 0.25
-    to 0.28 per X input and 0.30 to 0.34 per host input in every cycle, and adaptive packets
+    to 0.28 per X input and 0.30 to 0.33 per host input in every cycle, and adaptive packets
     waiting for an adaptive VC credit (0.15 to 0.19 per X and Y input). Every credit wait found
     room for a maximum packet in the downstream input buffer and never all 21 packet slots in use,
     so the waits come from the split of the credits between VCs and from credits in flight, not
@@ -284,11 +284,13 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     short of credits also holds up packets for the other port (about 11 % of cycles on each).
   - A first attempt landed two rules, by which the other VCs of an input may bid while the output
     it holds waits for a late flit, and an adaptive packet prefers the productive port whose link
-    has fewer packets outstanding. They moved `make torus` from 47.2 % to 47.3 %.
+    has fewer packets outstanding. They moved `make torus` from 47.2 % to 47.3 %. The switch
+    allocator's timing change (old heads chosen a cycle ahead, parallel arbiters) and the
+    network interface fixes that land with this design give 48.0 %.
   - The second attempt at this target measured the changes below on `torus_432_load_short` (seed
-    12, and seed 15 where the result was close) and landed none of them. On the design that
-    lands the row gives 47.2 % on seed 12 and 46.4 % on seed 15, so the spread between seeds is
-    as large as any change measured.
+    12, and seed 15 where the result was close) and landed none of them. On the design they
+    started from, the row gave 47.2 % on seed 12 and 46.4 % on seed 15, so the spread between
+    seeds is as large as any change measured.
 
     | change | seed 12 | seed 15 | what moved |
     |---|---|---|---|
@@ -311,14 +313,15 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 - `torus_432_errors_short` cannot show the loss under errors. At one error in 100,000 words its
   error window sees 6 to 10 errors, each costing one replay on one link, which is far less than
   the change between two windows without errors. With windows of 6,000 and 8,000 cycles after
-  2,000 cycles of warm-up the row reports a gain of 10.6 %, because the first window still falls
-  in the warm-up. Windows of 8,000 cycles after 4,000 give a gain of 0.6 %, and windows of 14,000
+  2,000 cycles of warm-up the row reports a gain (8.5 % on this design), because the first
+  window still falls in the warm-up. Windows of 8,000 cycles after 4,000 give a gain of 0.6 %, and windows of 14,000
   after 5,000 give a loss of 1.6 %, where the same run with no error injected gives a loss of
   1.4 %. That run takes 50,000 cycles, about 10 minutes at 82 cycles per second, so the row keeps
   its windows and checks only that errors are replayed without loss, duplication or reordering.
-  In `make torus` on this design the window with errors (83 words with injected errors, 2,201
-  words replayed) accepted 48.0 % against 47.6 % in the window before it without errors, a gain
-  of 1.0 %, so there too the drift between windows is larger than the cost of the errors.
+  In `make torus` on this design the window with errors (85 words with injected errors, 2,322
+  words replayed) accepted 47.2 % against 48.1 % in the window before it without errors, a loss
+  of 2.0 %. On the design before it the same run gave a gain of 1.0 %, so the drift between
+  windows is of the same size as the cost of the errors.
 - Under a hot spot (`torus_432_hotspot_load`, a quarter of the messages to one node) every
   sender's command port is stalled in 99.8 % of cycles, because a command waits at the head of
   its queue until its connection's window has room, so traffic to the other nodes slows as well
