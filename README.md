@@ -132,7 +132,7 @@ timing processes take gcc too long to optimize.
 | idle power over power under load | at most 10 % | 23.5 % (27.58 mW load, 6.48 mW idle), on the design of `a5e1f08` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 11.8 % (3.26 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 12.3 % (3.39 mW), same run | `make power` |
-| RTL line and branch coverage, every bench but the torus | 90 % each | 97.8 % of lines (2,732 of 2,794), 97.6 % of branches (992 of 1,016), 192 runs | `make coverage` |
+| RTL line and branch coverage, every bench but the torus | 90 % each | 97.8 % of lines (2,732 of 2,794), 97.6 % of branches (992 of 1,016), 192 runs, on an earlier design | `make coverage` |
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
@@ -395,9 +395,13 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   open their gates during reset. `csr_first_cycle` reads each of them in the first cycle after a
   reset with an edge and finds its reset value, and `top_first_cycle_regs` does so at the top level
   for one initial state only.
-- `.ci/run` on a clean clone with an empty HOME on 8 cores, shared with a synthesis, a layout and
-  a torus run, took 29 minutes (272 passed, 0 failed). The starvation bound proof takes about 12
-  minutes of it on one core.
+- `.ci/run` on a clean clone with an empty HOME took 29 minutes on an earlier design
+  (272 passed, 0 failed). On this design, on 8 cores shared with two torus runs, its lint, elab,
+  formal and test steps took 64 minutes: 264 tests passed, `top_reset_both` failed and
+  `top_interrupts` failed as listed. That run was stopped in the planted faults, the failing row
+  was marked as a known failure, and the run started after that had passed lint, elab and all
+  17 proofs but had not ended when this was written. The coverage figures above are of an
+  earlier design. The starvation bound proof takes about 12 minutes on one core.
 - Top-level gaps. The two-node bench does not yet drive the `wake_error` interrupt source (it
   needs a PHY fault), the interrupt bits of `nack_sent` and of the link sources (partner reset,
   lost word, lost packet), an event and a clearing write at the same edge, a 1 MiB message, the
