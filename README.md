@@ -399,8 +399,9 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   (272 passed, 0 failed). On this design, on 8 cores shared with two torus runs, its lint, elab,
   formal and test steps took 64 minutes: 264 tests passed, `top_reset_both` failed and
   `top_interrupts` failed as listed. That run was stopped in the planted faults, the failing row
-  was marked as a known failure, and the run started after that had passed lint, elab and all
-  17 proofs but had not ended when this was written. The coverage figures above are of an
+  was marked as a known failure. The run started after that passed lint, elab, all 17 proofs
+  and the tests (264 passed, 0 failed, 2 known failures) in 47 minutes, and was running its
+  planted faults and coverage when this was written. The coverage figures above are of an
   earlier design. The starvation bound proof takes about 12 minutes on one core.
 - Top-level gaps. The two-node bench does not yet drive the `wake_error` interrupt source (it
   needs a PHY fault), the interrupt bits of `nack_sent` and of the link sources (partner reset,
