@@ -121,8 +121,10 @@ Interrupt sources, by IRQ_STATUS bit: 0 partner_reset, 1 lost_packet, 2 retrain,
 11 rx_timeout, 12 wake_error. A bit is set by any event of its source, on any link or port for the
 link and power sources, and stays set until software writes 1 to it. Bit 7 is also set by
 ``cts_drop``, because a CTS that matches no waiting transfer is a packet matching no state. An
-event that sets its bit at the same edge as the clearing write leaves the bit set. ``irq`` is
-high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+write of 1 to IRQ_STATUS clears the bit at the edge that ends the access phase, and an event that
+sets its bit at that same edge leaves the bit set. ``irq`` is high while any bit is set in both
+IRQ_STATUS and IRQ_ENABLE, with no register between them, so it follows a change of either
+register in the cycle after the edge that made it.
 
 An access to an unmapped address completes with PSLVERR, reads zero and writes nothing. Writes to
 read-only registers are ignored without an error. A write to a connection table entry takes
