@@ -71,6 +71,8 @@ module ck_inject_reduced
       .CFG(CFG)
   ) u_inject (
       .clk            (clk),
+      .free_clk       (clk),
+      .clk_on         (1'b1),
       .rst_n          (rst_n),
       .route_cfg      (route_cfg),
       .ni_cfg         (ni_cfg),
@@ -146,6 +148,8 @@ module ck_eject_reduced
       .CFG(CFG)
   ) u_eject (
       .clk            (clk),
+      .free_clk       (clk),
+      .clk_on         (1'b1),
       .rst_n          (rst_n),
       .route_cfg      (route_cfg),
       .ni_cfg         (ni_cfg),

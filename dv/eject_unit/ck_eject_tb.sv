@@ -41,6 +41,8 @@ module ck_eject_tb;
       .CFG(CFG)
   ) u_dut (
       .clk            (clk),
+      .free_clk       (clk),
+      .clk_on         (1'b1),
       .rst_n          (rst_n),
       .route_cfg      (route_cfg),
       .ni_cfg         (ni_cfg),

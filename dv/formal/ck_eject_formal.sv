@@ -149,6 +149,8 @@ module ck_eject_formal
       .CFG(CFG)
   ) u_eject (
       .clk            (clk),
+      .free_clk       (clk),
+      .clk_on         (1'b1),
       .rst_n          (rst_n),
       .route_cfg      (route_cfg),
       .ni_cfg         (ni_cfg),

@@ -171,6 +171,8 @@ module ck_ibuf_formal
       .IN_PORT(PORT_XM)
   ) u_ibuf (
       .clk         (clk),
+      .free_clk    (clk),
+      .clk_on      (1'b1),
       .rst_n       (rst_n),
       .route_cfg   (route_cfg),
       .clk_en      (1'b1),

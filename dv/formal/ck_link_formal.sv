@@ -115,6 +115,8 @@ module ck_link_formal
 
   ck_link_tx u_tx (
       .clk            (clk),
+      .free_clk       (clk),
+      .clk_on         (1'b1),
       .rst_n          (rst_n),
       .state          (LINK_UP),
       .fresh          (1'b0),

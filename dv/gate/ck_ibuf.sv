@@ -6,6 +6,8 @@ module ck_ibuf
     parameter ck_port_e IN_PORT = PORT_XP
 ) (
     input  logic                                     clk,
+    input  logic                                     free_clk,
+    input  logic                                     clk_on,
     input  logic                                     rst_n,
     input  ck_route_cfg_t                            route_cfg,
     input  logic                                     clk_en,

@@ -75,6 +75,8 @@ module ck_inject_tb;
       .CFG(CFG)
   ) u_dut (
       .clk            (unit_clk),
+      .free_clk       (clk),
+      .clk_on         (gate_enable),
       .rst_n          (rst_n),
       .route_cfg      (route_cfg),
       .ni_cfg         (ni_cfg),

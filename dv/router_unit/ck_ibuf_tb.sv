@@ -50,6 +50,8 @@ module ck_ibuf_harness
       .IN_PORT(IN_PORT)
   ) u_dut (
       .clk       (clk),
+      .free_clk  (clk),
+      .clk_on    (1'b1),
       .rst_n     (rst_n),
       .route_cfg (route_cfg),
       .clk_en    (1'b1),

@@ -8,8 +8,7 @@ module ck_clock_gate (
 
 `ifdef CK_ASAP7_CELLS
   // The x4 drive is used because a gate drives a clock tree root or an SRAM macro clock pin
-  // directly. The x1 cell took about 150 ps there at the slow corner, and in series with a unit
-  // gate it made the macro clock later than the flops that feed the macro.
+  // directly. The x1 cell took about 150 ps there at the slow corner.
   ICGx4_ASAP7_75t_R u_icg (
       .CLK (clk),
       .ENA (enable),

@@ -4,7 +4,8 @@ module ck_ram_1rw #(
     parameter  int unsigned WIDTH  = 256,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic              clk,
+    input  logic              clk,     // free-running
+    input  logic              clk_on,  // enable of the gate of the user's clock
     input  logic              sleep,   // contents kept, no access
     input  logic              enable,
     input  logic              write,
@@ -14,18 +15,22 @@ module ck_ram_1rw #(
 );
 
   logic access;
+  logic clocked_access;
 
-  assign access = enable && !sleep;
+  assign access         = enable && !sleep;
+  assign clocked_access = access && clk_on;
 
 `ifdef CK_ASAP7_MACROS
   // MACRO MAPPING
   // The fake macros have no sleep pin and their libraries charge internal energy on every clock
-  // edge, chip enable or not. The macro clock is therefore gated by the access itself.
+  // edge, chip enable or not. The macro clock is therefore gated by the access itself. The gate
+  // takes the free clock and the user's clock enable, because a gate behind the user's own gate
+  // clocked the macro later than the flops that launch its write data, which cost hold repair.
   logic macro_clk;
 
   ck_clock_gate u_macro_gate (
       .clk        (clk),
-      .enable     (access),
+      .enable     (clocked_access),
       .test_enable(1'b0),
       .gated_clk  (macro_clk)
   );
@@ -56,7 +61,7 @@ module ck_ram_1rw #(
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
-    if (access) begin
+    if (clocked_access) begin
       if (write) mem[addr] <= wdata;
       else rdata <= mem[addr];
     end
@@ -66,9 +71,9 @@ module ck_ram_1rw #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_addr_known :
-  assert property (@(posedge clk) access |-> !$isunknown({write, addr}));
+  assert property (@(posedge clk) clocked_access |-> !$isunknown({write, addr}));
   a_no_x_ctrl :
-  assert property (@(posedge clk) !$isunknown({sleep, enable}));
+  assert property (@(posedge clk) clk_on |-> !$isunknown({sleep, enable}));
 `endif
 
 endmodule

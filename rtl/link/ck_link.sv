@@ -180,6 +180,8 @@ module ck_link
       .CFG(CFG)
   ) u_tx (
       .clk            (core_clk),
+      .free_clk       (clk),
+      .clk_on         (core_clk_en),
       .rst_n          (rst_n),
       .state          (state),
       .fresh          (fresh),

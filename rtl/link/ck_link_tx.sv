@@ -6,6 +6,8 @@ module ck_link_tx
     parameter ck_cfg_t CFG = CK_CFG_DEFAULT
 ) (
     input  logic           clk,
+    input  logic           free_clk,         // ungated, for the RAM gate
+    input  logic           clk_on,           // enable of the gate of clk
     input  logic           rst_n,
     // LINK STATE
     input  ck_link_state_e state,
@@ -213,7 +215,8 @@ module ck_link_tx
       .DEPTH(REPLAY_DEPTH),
       .WIDTH(FLIT_W)
   ) u_replay_ram (
-      .clk   (clk),
+      .clk   (free_clk),
+      .clk_on(clk_on),
       .sleep (ram_sleep),
       .enable(ram_enable),
       .write (accept),

@@ -9,6 +9,8 @@ module ck_eject
     parameter type cpl_rsp_t = ck_cpl_rsp_t
 ) (
     input  logic                                                              clk,
+    input  logic                                                              free_clk,
+    input  logic                                                              clk_on,
     input  logic                                                              rst_n,
     input  ck_route_cfg_t                                                     route_cfg,
     input  ck_ni_cfg_t                                                        ni_cfg,
@@ -111,6 +113,8 @@ module ck_eject
       .CFG(CFG)
   ) u_msg (
       .clk            (clk),
+      .free_clk       (free_clk),
+      .clk_on         (clk_on),
       .rst_n          (rst_n),
       .ni_cfg         (ni_cfg),
       .rconn          (rconn),

@@ -6,6 +6,8 @@ module ck_eject_msg
     localparam int unsigned HOLD_W = $clog2(CFG.eject_credits + 1)
 ) (
     input  logic                                        clk,
+    input  logic                                        free_clk,
+    input  logic                                        clk_on,
     input  logic                                        rst_n,
     input  ck_ni_cfg_t                                  ni_cfg,
     input  ck_rconn_t  [CFG.recv_conns-1:0]             rconn,
@@ -624,7 +626,8 @@ module ck_eject_msg
       .DEPTH(ENTRIES),
       .WIDTH(RAM_W)
   ) u_ram (
-      .clk(clk),
+      .clk(free_clk),
+      .clk_on(clk_on),
       .sleep(1'b0),
       .enable(ram_enable),
       .write(ram_write),

@@ -9,6 +9,8 @@ module ck_inject
     parameter type cmd_rsp_t = ck_cmd_rsp_t
 ) (
     input  logic                                clk,
+    input  logic                                free_clk,         // ungated, for the RAM gates
+    input  logic                                clk_on,           // enable of the gate of clk
     input  logic                                rst_n,
     input  ck_route_cfg_t                       route_cfg,
     input  ck_ni_cfg_t                          ni_cfg,
@@ -263,6 +265,8 @@ module ck_inject
       .CFG(CFG)
   ) u_stage (
       .clk          (clk),
+      .free_clk     (free_clk),
+      .clk_on       (clk_on),
       .rst_n        (rst_n),
       .free         (stage_free),
       .reserve_valid(reserve_valid),

@@ -9,6 +9,8 @@ module ck_inject_stage
     localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1)
 ) (
     input  logic                  clk,
+    input  logic                  free_clk,       // ungated, for the RAM gates
+    input  logic                  clk_on,         // enable of the gate of clk
     input  logic                  rst_n,
     // RESERVATION
     output logic [SLOT_CNT_W-1:0] free,
@@ -87,7 +89,8 @@ module ck_inject_stage
         .DEPTH(SLOTS),
         .WIDTH(FLIT_W)
     ) u_ram (
-        .clk   (clk),
+        .clk   (free_clk),
+        .clk_on(clk_on),
         .sleep (sleep),
         .enable(bank_read || bank_write),
         .write (bank_write),

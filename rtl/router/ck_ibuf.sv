@@ -6,6 +6,8 @@ module ck_ibuf
     parameter ck_port_e IN_PORT = PORT_XP
 ) (
     input  logic                                     clk,
+    input  logic                                     free_clk,      // ungated, for the RAM gates
+    input  logic                                     clk_on,        // enable of the gate of clk
     input  logic                                     rst_n,
     input  ck_route_cfg_t                            route_cfg,
     // POWER
@@ -574,7 +576,8 @@ module ck_ibuf
         .DEPTH(RAM_DEPTH),
         .WIDTH(FLIT_W)
     ) u_ram (
-        .clk   (clk),
+        .clk   (free_clk),
+        .clk_on(clk_on),
         .sleep (bank_sleep),
         .enable(bank_enable[bank]),
         .write (bank_write[bank]),

@@ -136,6 +136,8 @@ module ck_router
         .IN_PORT(ck_port_e'(port))
     ) u_ibuf (
         .clk         (in_clk[port]),
+        .free_clk    (clk),
+        .clk_on      (in_clk_on[port]),
         .rst_n       (rst_n),
         .route_cfg   (route_cfg),
         .clk_en      (port_clk_en[port]),

@@ -250,6 +250,8 @@ module ck_icn
       .cmd_rsp_t(cmd_rsp_t)
   ) u_inject (
       .clk            (inject_clk),
+      .free_clk       (clk),
+      .clk_on         (inject_clk_en),
       .rst_n          (rst_n_sync),
       .route_cfg      (route_cfg),
       .ni_cfg         (ni_cfg),
@@ -285,6 +287,8 @@ module ck_icn
       .cpl_rsp_t(cpl_rsp_t)
   ) u_eject (
       .clk            (eject_clk),
+      .free_clk       (clk),
+      .clk_on         (eject_clk_en),
       .rst_n          (rst_n_sync),
       .route_cfg      (route_cfg),
       .ni_cfg         (ni_cfg),
