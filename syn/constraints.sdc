@@ -2,7 +2,9 @@ set clk_name clk
 set clk_port_name clk
 set clk_period 2777
 
-create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
+# A unit laid out alone that holds an SRAM also has the free clock of its macro gates (free_clk),
+# which is the same clock ahead of the unit's own gate.
+create_clock -name $clk_name -period $clk_period [get_ports -quiet [list $clk_port_name free_clk]]
 set_clock_uncertainty 50 [get_clocks $clk_name]
 
 # IO DELAYS
