@@ -999,8 +999,9 @@ behind it follow as they complete. Connections are released independently. At th
 frees the window slot and releases the send completion, whose status is the ACK's, or READ_ERR if
 the sender read a poisoned beat for the message.
 
-An entry is freed when its receive completion enters the completion queue. The queue holds four
-records, of which send completions can take two. With the completion port held off and no send
+A complete entry is freed when its receive completion enters the completion queue. A timed-out
+or closed entry can stay in use after it has left its connection's list (see Message timeout and
+Connection reset). The queue holds four records, of which send completions can take two. With the completion port held off and no send
 completion waiting, exactly four entries are freed this way. Later completed entries stay in the
 tracker while ejection goes on, so the tracker fills.
 
@@ -1036,17 +1037,46 @@ difference of 32768 or more is an old message, which is dropped and counted. An 
 same way as an EAGER_FIRST.
 
 Message timeout. With ``MSG_TIMEOUT`` nonzero, a send message without an ACK or NACK that many
-cycles after its last packet was sent completes with status TIMEOUT (``tx_timeout``). A receive
-message that is not complete that many cycles after its first packet (its RTS for a rendezvous),
-after the release of the message before it, or after the last packet of it that was accepted,
-whichever is latest, completes with TIMEOUT and no ACK (``rx_timeout``). The receive timer
-therefore measures inactivity, and a message whose packets arrive less than ``MSG_TIMEOUT``
-cycles apart never times out. A packet is accepted when its header passes the checks above (an
-EAGER_NEXT that continues the message, or a DATA packet for its entry). That is at least two
-cycles after its header is taken, later while the write path is full, and can be before its
-payload is taken. Only the head message of a connection is timed, and a later message's timer
-starts when it becomes the head. Either timeout may be detected up to 66 cycles late. Later
-packets or responses of such a message are dropped.
+cycles after its last packet was sent completes with status TIMEOUT (``tx_timeout``). The send
+timeout may be detected up to 66 cycles late, and later responses of such a message are dropped.
+
+At the receiver only the head message of a connection, its oldest entry not yet released, is
+timed. Its timer starts in the cycle the message becomes the head, which is when its EAGER_FIRST
+or RTS is accepted while the connection has no other entry, or when the entry before it is
+released. The timer restarts in every cycle in which a packet of the message is accepted or one
+of its write bursts has its AW handshake (AWVALID and AWREADY). A packet is accepted when its
+header passes the checks above (an EAGER_NEXT that continues the message, or a DATA packet for
+its entry). That is at least two cycles after its header is taken, later while the write path
+is full, and can be before its payload is taken. Each start takes the value of ``MSG_TIMEOUT``
+in its cycle, so a write to the register applies to the timers started after it, and a timer
+started while it was zero does not run.
+
+A timer last started in cycle T expires at the end of cycle T + ``MSG_TIMEOUT``, unless it
+restarts in that cycle. The message then times out unless it is complete, that is, all its
+blocks have been accepted and all its write responses have been taken (BVALID and BREADY) in
+cycle T + ``MSG_TIMEOUT`` or earlier. A response taken in the next cycle is too late. The timer
+therefore measures inactivity of both the sender and the memory. A message whose packets are
+accepted, and whose bursts are issued, less than ``MSG_TIMEOUT`` cycles apart never times out,
+and one whose memory never answers times out ``MSG_TIMEOUT`` cycles after its last AW handshake.
+The timeout is found in the cycle it falls due.
+
+A timed-out message completes with status TIMEOUT and no ACK, and ``rx_timeout`` is counted when
+its completion enters the completion queue. It is released in its turn like a complete entry,
+without waiting for its write responses. With the completion port ready and no other release
+pending, the completion is offered on the port 4 cycles after the timer expires, and later while
+releases of other connections or completions wait. Until the completion has been released:
+
+- packets of the message accepted after the cycle of expiry are dropped without a write and
+  counted as ``drop_pkt``, and DATA packets also as ``data_drop``;
+- write responses that return do not change the outcome.
+
+Bursts that the message had accepted before it timed out are still issued. Their responses are
+taken as usual, and SLVERR or DECERR still counts ``write_error``. The tracker entry is freed
+when the completion enters the completion queue, or when the last outstanding write response
+of the message is taken, whichever is later. Nothing is released when those responses return,
+neither a second completion nor an ACK. Until it is freed, the entry counts toward Tracker full.
+The next entry of the connection becomes the head when the TIMEOUT completion is released, and
+its timer starts then. The sender gets no ACK and completes the message with its own timeout.
 
 Connection reset. SCONN_RESET completes every unanswered message of the connection with TIMEOUT,
 without counting it, and later responses to them are dropped.
@@ -1065,8 +1095,9 @@ moment the reset is applied, and that never changes afterwards:
   matching it to a new message of the same number.
 - Every other entry is closed and never becomes complete. A DATA packet for it is dropped and
   counted as ``drop_pkt`` and ``data_drop``, whatever its generation, and nothing is written. The
-  entry is freed in its turn once the writes it issued before the reset are back, with no receive
-  completion and no ACK. A SEQ_GAP record that it carries is still released first, because the
+  entry leaves the connection's list in its turn with no receive completion and no ACK, without
+  waiting for the writes it issued before the reset, and its tracker entry is freed once the
+  last of them is back. A SEQ_GAP record that it carries is still released first, because the
   gap was found before the reset.
 
 An entry whose last write response came back before the reset is therefore complete. A packet
@@ -1075,8 +1106,8 @@ reset, and one taken earlier may be checked on either side of it.
 
 The entries from before the reset keep their places at the head of the connection's list, ahead
 of the messages numbered from zero after it, so the order of release does not change. A closed
-entry holds the entries behind it only until its own writes are back, which no later packet can
-delay. The receive completions and ACKs of the connection leave in sequence order among the
+entry does not hold the entries behind it, because it leaves the list without waiting for its
+writes. The receive completions and ACKs of the connection leave in sequence order among the
 entries that are released, those of the old numbering first. A closed entry keeps its tracker
 entry until it is freed, so it counts toward Tracker full, and it is never timed out. Software
 still changes the generation with the reset, so old packets also fail the connection check.

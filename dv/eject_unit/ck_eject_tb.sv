@@ -5,6 +5,7 @@ module ck_eject_tb;
   localparam ck_cfg_t CFG = CK_CFG_DEFAULT;
   localparam int NCONN = CFG.recv_conns;
   localparam int WATCHDOG = 400_000;
+  localparam int CPL_DELAY = 8;  // timeout to completion taken, port ready, nothing else releasing
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -307,6 +308,7 @@ module ck_eject_tb;
   int seen_rts = 0;
   int seen_data_drop = 0;
   int last_ack[int];  // newest ACK sequence number per connection
+  longint unsigned last_rcpl_cycle = 0;  // cycle of the newest receive completion taken
   bit ack_restart[int];  // a connection reset lets the ACK stream step back once
   int sent_packets = 0;
   int nack_seen_seq[int];  // conn * 65536 + seq
@@ -388,6 +390,11 @@ module ck_eject_tb;
   int w_beat = 0;
   longint unsigned b_due[$];
   logic [1:0] b_resp[$];
+  localparam longint unsigned B_HELD = 64'h7FFF_FFFF_FFFF_FFFF;
+  bit b_hold = 1'b0;  // responses wait until a test gives them a due cycle
+  bit record_handshakes = 1'b0;
+  longint unsigned aw_cycles[$];  // cycle of each AW handshake, while recording
+  longint unsigned b_cycles[$];  // cycle of each B handshake, while recording
 
   logic aw_ready_q;
   logic w_ready_q;
@@ -413,7 +420,10 @@ module ck_eject_tb;
       b_valid_q  <= 1'b0;
       b_resp_q   <= '0;
     end else begin
-      if (axi_req.aw_valid && axi_rsp.aw_ready) aw_queue.push_back(axi_req.aw);
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        aw_queue.push_back(axi_req.aw);
+        if (record_handshakes) aw_cycles.push_back(cycle);
+      end
       if (axi_req.w_valid && axi_rsp.w_ready) w_queue.push_back(axi_req.w);
       while (aw_queue.size() != 0 && w_queue.size() != 0) begin
         longint unsigned address;
@@ -429,7 +439,9 @@ module ck_eject_tb;
         end
         if (beat.last != (w_beat == aw_queue[0].len)) fail("WLAST on the wrong beat");
         if (beat.last) begin
-          b_due.push_back(cycle + b_latency + urand(4));
+          longint unsigned due;
+          due = cycle + b_latency + urand(4);
+          b_due.push_back(b_hold ? B_HELD : due);
           b_resp.push_back(error_bursts.exists(aw_queue[0].addr
                            ) ? error_bursts[aw_queue[0].addr] : AXI_RESP_OKAY);
           void'(aw_queue.pop_front());
@@ -444,6 +456,7 @@ module ck_eject_tb;
         if (b_valid_q) begin
           void'(b_due.pop_front());
           void'(b_resp.pop_front());
+          if (record_handshakes) b_cycles.push_back(cycle);
         end
         if (b_due.size() > 0 && b_due[0] <= cycle) begin
           b_valid_q <= 1'b1;
@@ -472,6 +485,7 @@ module ck_eject_tb;
         end else begin
           int conn;
           conn = int'(cpl_req.cpl.conn);
+          last_rcpl_cycle = cycle;
           if (exp_cpl[conn].size() == 0) begin
             fail($sformatf("unexpected receive completion conn %0d seq %0d", conn, cpl_req.cpl.seq
                  ));
@@ -1949,6 +1963,176 @@ module ck_eject_tb;
     wait_done(5000);
   endtask
 
+  // WRITE RESPONSES AROUND A TIMEOUT
+  // A head's timer restarts at the AW handshake of each of its bursts, so a message whose writes
+  // were all issued times out MSG_TIMEOUT cycles after its last AW handshake unless its last
+  // write response is taken by then. Cycles are counted at the edges that sample handshakes.
+  task automatic all_ready();
+    valid_pct      = 100;
+    aw_ready_pct   = 100;
+    w_ready_pct    = 100;
+    cpl_ready_pct  = 100;
+    resp_ready_pct = 100;
+  endtask
+
+  task automatic wait_bursts(int count, int limit = 5000);
+    int waited;
+    waited = 0;
+    while ((aw_cycles.size() < count || b_due.size() < count || queued_flits() != 0
+            || aw_queue.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (aw_cycles.size() != count || b_due.size() != count)
+      fail($sformatf("%0d bursts issued and %0d complete, expected %0d", aw_cycles.size(),
+                     b_due.size(), count));
+  endtask
+
+  // Gives held response index its handshake in cycle when, or at once if when is zero.
+  task automatic release_response(int index, longint unsigned when);
+    @(negedge clk);
+    if (index >= b_due.size()) fail($sformatf("no held response %0d", index));
+    else b_due[index] = when == 0 ? cycle : when - 1;
+  endtask
+
+  function automatic longint unsigned page_base(int total);
+    return (random_base(total + 4096) + 64'hFFF) & ~64'hFFF;
+  endfunction
+
+  task automatic wait_cpl_count(int conn, int left, output longint unsigned when, input int limit);
+    int waited;
+    waited = 0;
+    while (exp_cpl[conn].size() > left && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    when = last_rcpl_cycle;
+    if (exp_cpl[conn].size() > left) fail($sformatf("conn %0d: completion missing", conn));
+  endtask
+
+  // Responses held far past the timeout. The head completes with TIMEOUT, without an ACK and
+  // without waiting for them, the message behind it becomes the head and completes once its own
+  // response is back, and the timed-out entry stays in use until its responses return.
+  task automatic test_timeout_held();
+    localparam int TIMEOUT = 200;
+    longint unsigned base[2];
+    longint unsigned last_aw;
+    longint unsigned released;
+    all_ready();
+    ni_cfg.msg_timeout = 24'(TIMEOUT);
+    b_hold = 1'b1;
+    record_handshakes = 1'b1;
+    base[0] = page_base(300);
+    base[1] = page_base(64);
+    placed.push_back('{30, 0, base[0], 300, -1});
+    exp_cpl[30].push_back('{30, 0, 300, 32'h300, ST_TIMEOUT});
+    exp_timeout++;
+    expect_message(30, 1, base[1], 64, 32'h301, ST_OK);
+    send_message(0, 30, 0, base[0], 300, 32'h300);
+    send_message(0, 30, 1, base[1], 64, 32'h301);
+    wait_bursts(3);
+    last_aw = aw_cycles[1];
+    wait_cpl_count(30, 1, released, 2 * TIMEOUT);
+    $display("timeout_held: last AW in cycle %0d, TIMEOUT completion taken in cycle %0d", last_aw,
+             released);
+    if (released <= last_aw + TIMEOUT || released > last_aw + TIMEOUT + CPL_DELAY)
+      fail($sformatf("TIMEOUT completion %0d cycles after the last AW, expected %0d to %0d",
+                     released - last_aw, TIMEOUT + 1, TIMEOUT + CPL_DELAY));
+    if (b_cycles.size() != 0) fail("a held response was taken");
+    if (32'(u_dut.u_msg.free_count) != CFG.tracker_entries - 2)
+      fail($sformatf("%0d entries free with one held and one listed", u_dut.u_msg.free_count));
+
+    // the held entry is freed by its own responses, and nothing is released for it
+    repeat (50) @(posedge clk);
+    release_response(0, 0);
+    release_response(1, 0);
+    while (b_cycles.size() < 2) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (32'(u_dut.u_msg.free_count) != CFG.tracker_entries - 1)
+      fail($sformatf("%0d entries free after the held responses", u_dut.u_msg.free_count));
+    if (exp_cpl[30].size() != 1) fail("the message behind the timed-out head completed early");
+    release_response(0, 0);
+    wait_done();
+    b_hold = 1'b0;
+  endtask
+
+  // The last write response of a message taken in the last cycle that counts (late 0), or one
+  // cycle later (late 1), which times the message out.
+  task automatic test_timeout_edge(bit late);
+    localparam int TIMEOUT = 150;
+    longint unsigned base;
+    longint unsigned last_aw;
+    longint unsigned released;
+    int conn;
+    all_ready();
+    ni_cfg.msg_timeout = 24'(TIMEOUT);
+    b_hold = 1'b1;
+    record_handshakes = 1'b1;
+    conn = 31 + late;
+    base = page_base(300);
+    if (late) begin
+      placed.push_back('{conn, 0, base, 300, -1});
+      exp_cpl[conn].push_back('{conn, 0, 300, 32'h310, ST_TIMEOUT});
+      exp_timeout++;
+    end else begin
+      expect_message(conn, 0, base, 300, 32'h310, ST_OK);
+    end
+    send_message(1, conn, 0, base, 300, 32'h310);
+    wait_bursts(2);
+    last_aw = aw_cycles[1];
+    release_response(0, 0);
+    release_response(1, last_aw + TIMEOUT + late);
+    while (b_cycles.size() < 2) @(posedge clk);
+    if (b_cycles[1] != last_aw + TIMEOUT + late)
+      fail($sformatf("last response taken %0d cycles after the last AW, wanted %0d",
+                     b_cycles[1] - last_aw, TIMEOUT + late));
+    wait_cpl_count(conn, 0, released, 100);
+    $display("timeout_edge: last AW in cycle %0d, response in cycle %0d, completion in cycle %0d",
+             last_aw, b_cycles[1], released);
+    if (late && released > last_aw + TIMEOUT + CPL_DELAY)
+      fail($sformatf("TIMEOUT completion %0d cycles after the last AW", released - last_aw));
+    wait_done();
+    repeat (200) @(posedge clk);
+    b_hold = 1'b0;
+  endtask
+
+  // A timed-out rendezvous that cannot be released while the completion queue is full. DATA
+  // that arrives in that time is dropped without a write, and the TIMEOUT completion follows
+  // once the port takes records again.
+  task automatic test_timeout_late_data();
+    localparam int TIMEOUT = 100;
+    longint unsigned base;
+    int tracker;
+    all_ready();
+    ni_cfg.msg_timeout = 24'(TIMEOUT);
+    hold_cpl = 1'b1;
+    for (int conn = 33; conn < 37; conn++) begin
+      base = random_base(64);
+      expect_message(conn, 0, base, 64, 32'(conn), ST_OK);
+      send_message(conn % 2, conn, 0, base, 64, 32'(conn));
+    end
+    wait_quiet();
+    base = random_base(1000);
+    send_rts(0, 37, 0, base, 1000, 32'h370, 1'b0);
+    exp_rts++;
+    exp_cpl[37].push_back('{37, 0, 1000, 32'h370, ST_TIMEOUT});
+    exp_timeout++;
+    wait_cts(37, 0);
+    tracker = cts_tracker[msg_key(37, 0)];
+    data_sent[msg_key(37, 0)] = 1'b1;
+    send_data_packet(1, 37, 0, tracker, 0, 1000);
+    placed.push_back('{37, 0, base, 256, -1});
+    wait_quiet();
+    repeat (2 * TIMEOUT) @(posedge clk);
+    if (seen_timeout != 0) fail("TIMEOUT released with the completion queue full");
+    send_data_packet(0, 37, 0, tracker, 256, 1000);
+    exp_drop++;
+    exp_data_drop++;
+    wait_quiet();
+    hold_cpl = 1'b0;
+    wait_done();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1997,6 +2181,10 @@ module ck_eject_tb;
       "reset_pair": test_reset_pair();
       "reset_ack_gen": test_reset_ack_gen();
       "reset_ack_dst": test_reset_ack_dst();
+      "timeout_held": test_timeout_held();
+      "timeout_edge": test_timeout_edge(1'b0);
+      "timeout_edge_late": test_timeout_edge(1'b1);
+      "timeout_late_data": test_timeout_late_data();
       default: fail({"unknown test ", test_name});
     endcase
     // received responses on output 1 are not queued, so only output 0 is checked in order

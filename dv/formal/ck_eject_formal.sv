@@ -1,4 +1,4 @@
-// Ejection side fed with eager messages of two connections, with any AXI and port timing.
+// Ejection side fed with eager messages of two connections, with any AXI, port and timeout timing.
 module ck_eject_formal
   import ck_pkg::*;
 (
@@ -20,7 +20,9 @@ module ck_eject_formal
     input logic [1:0]            b_resp,
     // RESPONSES AND COMPLETIONS
     input logic                  resp_ready,
-    input logic                  cpl_ready
+    input logic                  cpl_ready,
+    // MSG_TIMEOUT, which software may change at any time
+    input logic [1:0]            msg_timeout
 );
 
   // Four tracker entries and two receive connections, the smallest tracker in which entries
@@ -43,7 +45,8 @@ module ck_eject_formal
   always_ff @(posedge clk) rst_n <= 1'b1;
 
   // CONFIGURATION
-  // Both receive connections take messages from one source node, and timeouts are off.
+  // Both receive connections take messages from one source node. Timeouts of 1 to 3 cycles,
+  // or none, let heads time out with their write responses still held.
   ck_route_cfg_t                 route_cfg;
   ck_ni_cfg_t                    ni_cfg;
   ck_rconn_t     [CFG.recv_conns-1:0] rconn;
@@ -52,6 +55,7 @@ module ck_eject_formal
   always_comb begin
     route_cfg = '0;
     ni_cfg    = '0;
+    ni_cfg.msg_timeout = 24'(msg_timeout);
     source    = '{x: COORD_W'(1), y: '0, z: '0};
     for (int conn = 0; conn < CONNS; conn++) begin
       rconn[conn] = '{remote_conn: CONN_W'(4 + conn), gen: '0, src: source, enable: 1'b1};
@@ -262,6 +266,7 @@ module ck_eject_formal
       allocated <= '0;
     end else begin
       if (u_eject.u_msg.u_trk.free_valid) allocated[u_eject.u_msg.u_trk.free_entry] <= 1'b0;
+      if (u_eject.u_msg.u_trk.drain_valid) allocated[u_eject.u_msg.u_trk.drain_entry_q] <= 1'b0;
       if (u_eject.u_msg.u_trk.alloc_valid) allocated[u_eject.u_msg.u_trk.free_idx] <= 1'b1;
     end
   end
@@ -270,6 +275,11 @@ module ck_eject_formal
     if (rst_n) begin
       if (u_eject.u_msg.u_trk.free_valid) begin
         assert (allocated[u_eject.u_msg.u_trk.free_entry]);
+      end
+      if (u_eject.u_msg.u_trk.drain_valid) begin
+        assert (allocated[u_eject.u_msg.u_trk.drain_entry_q]);
+        assert (!(u_eject.u_msg.u_trk.free_valid
+                  && u_eject.u_msg.u_trk.free_entry == u_eject.u_msg.u_trk.drain_entry_q));
       end
       if (u_eject.u_msg.u_trk.alloc_valid) begin
         assert (!allocated[u_eject.u_msg.u_trk.free_idx]);
@@ -282,6 +292,8 @@ module ck_eject_formal
     if (rst_n) begin
       cover (cpl_out && cpl_seen[cpl_conn]);
       cover (ack_out && ack_seen[ack_conn]);
+      cover (cpl_out && cpl_req.cpl.status == ST_TIMEOUT);
+      cover (u_eject.u_msg.u_trk.drain_valid);
     end
   end
 

@@ -28,6 +28,8 @@ module ck_eject_trk_sva
     input logic [IDX_W-1:0]   free_idx,
     input logic               free_valid,
     input logic [IDX_W-1:0]   free_entry,
+    input logic               drain_valid,
+    input logic [IDX_W-1:0]   drain_entry_q,
     input logic [ENTRIES-1:0] free_q
 );
 `include "ck_eject_trk_sva.svh"

@@ -89,6 +89,9 @@ module ck_eject
   logic    [    LEN_W-1:0] pkt_len;
   logic    [    LEN_W-1:0] pkt_first_beats;
   logic    [          8:0] pkt_bytes;
+  logic                    issue_valid;
+  logic    [TRACKER_W-1:0] issue_entry;
+  logic    [   CONN_W-1:0] issue_conn;
   logic                    poison_valid;
   logic    [TRACKER_W-1:0] poison_entry;
   logic                    b_valid;
@@ -130,6 +133,9 @@ module ck_eject
       .pkt_len        (pkt_len),
       .pkt_first_beats(pkt_first_beats),
       .pkt_bytes      (pkt_bytes),
+      .issue_valid    (issue_valid),
+      .issue_entry    (issue_entry),
+      .issue_conn     (issue_conn),
       .poison_valid   (poison_valid),
       .poison_entry   (poison_entry),
       .b_valid        (b_valid),
@@ -173,6 +179,9 @@ module ck_eject
       .pkt_bytes      (pkt_bytes),
       .axi_req        (axi_req),
       .axi_rsp        (axi_rsp),
+      .issue_valid    (issue_valid),
+      .issue_entry    (issue_entry),
+      .issue_conn     (issue_conn),
       .poison_valid   (poison_valid),
       .poison_entry   (poison_entry),
       .b_valid        (b_valid),

@@ -32,6 +32,8 @@ module ck_eject_acct
     input  logic [  BLOCK_W-2:0] ram_last_block,
     input  logic [    LEN_W-1:0] ram_last_len,
     input  logic [  BLOCK_W-1:0] ram_left,
+    // CONNECTION STATE
+    input  logic                 expired,         // the stage's connection has a timed-out head
     // STAGE
     output logic                 valid,
     output logic                 write,
@@ -47,6 +49,7 @@ module ck_eject_acct
     output logic                 complete,
     output logic [          1:0] bursts,
     output logic                 data_ok,
+    output logic                 late,            // dropped, its message has timed out
     output logic                 data_written,    // a DATA block count to write back
     output logic                 restart          // the head message's timer restarts
 );
@@ -143,9 +146,12 @@ module ck_eject_acct
       && ram_seq == h1_seq_q && h1_offset_q[7:0] == '0
       && h1_block <= ram_last_block
       && h1_len_q == (h1_block == ram_last_block ? ram_last_len : LEN_W'(MAX_PAYLOAD));
-  assign write = h1_write_q && (!h1_data_q || data_ok);
+  // A packet of a head that has timed out is dropped here, because the header checks do not
+  // look at the timeout.
+  assign late = h1_valid_q && h1_write_q && h1_head_q && !h1_first_q && expired;
+  assign write = h1_write_q && (!h1_data_q || data_ok) && !late;
   assign complete = h1_data_q ? ram_left == BLOCK_W'(1) : last;
-  assign data_written = h1_valid_q && h1_data_q && data_ok;
+  assign data_written = h1_valid_q && h1_data_q && data_ok && !late;
   assign restart = h1_head_q && (data_written || (h1_valid_q && write && !h1_data_q && !h1_first_q));
   assign bursts = first_beats < h1_len_q ? 2'd2 : 2'd1;
 

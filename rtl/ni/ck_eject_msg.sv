@@ -28,6 +28,9 @@ module ck_eject_msg
     output logic       [         LEN_W-1:0]             pkt_first_beats,
     output logic       [               8:0]             pkt_bytes,
     // WRITE PATH UPDATES
+    input  logic                                        issue_valid,
+    input  logic       [     TRACKER_W-1:0]             issue_entry,
+    input  logic       [        CONN_W-1:0]             issue_conn,
     input  logic                                        poison_valid,
     input  logic       [     TRACKER_W-1:0]             poison_entry,
     input  logic                                        b_valid,
@@ -55,7 +58,7 @@ module ck_eject_msg
   localparam int unsigned NCONN = CFG.recv_conns;
   localparam int unsigned ENTRIES = CFG.tracker_entries;
   localparam int unsigned IDX_W = TRACKER_W;
-  localparam int unsigned TIME_W = 25;  // one bit above the timeout register
+  localparam int unsigned TIME_W = 25;  // one bit above the timeout register, for the sign
   localparam int unsigned RAM_W = 256;
   localparam int unsigned BLOCK_W = MSG_LEN_W - 8;  // 256-byte blocks of a message, 1 to 4096
 
@@ -98,8 +101,10 @@ module ck_eject_msg
   idx_t       [    NCONN-1:0]                tail_q;
   logic       [    NCONN-1:0]                nonempty_q;
   logic       [    NCONN-1:0]                check_q;  // head may be ready for release
-  logic       [    NCONN-1:0][   TIME_W-1:0] since_q;  // head start time
+  logic       [    NCONN-1:0][   TIME_W-1:0] deadline_q;  // head times out after this cycle
+  logic       [    NCONN-1:0]                armed_q;  // head timer started with a timeout set
   logic       [    NCONN-1:0]                timeout_q;  // head timed out
+  logic       [    NCONN-1:0]                late_q;  // head took a write response after it
 
   logic       [   TIME_W-1:0]                now_q;
 
@@ -116,18 +121,15 @@ module ck_eject_msg
   logic                                      acc_last;
   logic       [          1:0]                acc_bursts;
   logic                                      gap_clear;
-  logic                                      free_valid;
-  idx_t                                      free_entry;
+  logic                                      remove_valid;
+  idx_t                                      remove_entry;
   idx_t                                      look_entry;
   logic                                      look_done;
   logic                                      look_gap;
-  logic                                      look_idle;
   logic                                      look_read_err;
   logic                                      look_write_err;
   logic                                      look_closed;
   idx_t                                      look_next;
-  idx_t                                      scan_entry;
-  logic                                      scan_done;
   idx_t                                      data_entry;
   logic                                      data_open;
 
@@ -169,6 +171,7 @@ module ck_eject_msg
   logic       [          8:0]                h1_bytes;
   logic                                      h1_last;
   logic                                      h1_data_ok;
+  logic                                      h1_late;
   logic                                      h1_wb;
   logic                                      h1_restart;
   logic                                      h1_write;
@@ -302,6 +305,7 @@ module ck_eject_msg
       .ram_last_block(ram_rdata.last_block),
       .ram_last_len  (ram_rdata.last_len),
       .ram_left      (ram_rdata.left),
+      .expired       (timeout_q[h1_conn_q]),
       .valid         (h1_valid_q),
       .write         (h1_write),
       .data          (h1_data_q),
@@ -316,6 +320,7 @@ module ck_eject_msg
       .complete      (acc_last),
       .bursts        (acc_bursts),
       .data_ok       (h1_data_ok),
+      .late          (h1_late),
       .data_written  (h1_wb),
       .restart       (h1_restart)
   );
@@ -332,8 +337,8 @@ module ck_eject_msg
   // RELEASE
   assign commit_last = tail_q[commit_conn] == commit_entry;
   assign gap_clear = commit_gap;
-  assign free_valid = commit_remove;
-  assign free_entry = commit_entry;
+  assign remove_valid = commit_remove;
+  assign remove_entry = commit_entry;
 
   ck_eject_release #(
       .CFG(CFG)
@@ -343,6 +348,7 @@ module ck_eject_msg
       .check          (check_q),
       .nonempty       (nonempty_q),
       .timeout        (timeout_q),
+      .late           (late_q),
       .head           (head_q),
       .hold_off       (reset_pending_q),
       .h0_valid       (h0_valid_q),
@@ -353,7 +359,6 @@ module ck_eject_msg
       .look_entry     (look_entry),
       .look_done      (look_done),
       .look_gap       (look_gap),
-      .look_idle      (look_idle),
       .look_read_err  (look_read_err),
       .look_write_err (look_write_err),
       .look_closed    (look_closed),
@@ -420,26 +425,34 @@ module ck_eject_msg
       .empty         (resp_empty)
   );
 
-  // TIMEOUT SCAN
-  // One connection is examined per cycle, so a head times out up to NCONN cycles late.
-  conn_t              scan_q;
-  logic               scan_hit;
-  logic  [TIME_W-1:0] scan_age;
+  // HEAD TIMERS
+  // Every head's deadline is compared with the free-running count in every cycle, so a timeout
+  // is found in the cycle it falls due. A restart in that cycle wins. A write response that
+  // returns after the timeout marks the head late, so it still completes with TIMEOUT.
+  logic  [ NCONN-1:0]             restart;
+  logic  [ NCONN-1:0]             expire;
+  logic  [ NCONN-1:0][TIME_W-1:0] overdue;
+  logic  [TIME_W-1:0]             deadline;
+  logic                           issue_head;
 
-  assign scan_entry = head_q[scan_q];
-  assign scan_age = now_q - since_q[scan_q];
-  assign scan_hit   = ni_cfg.msg_timeout != '0 && nonempty_q[scan_q] && !timeout_q[scan_q]
-      && !scan_done && scan_age >= TIME_W'(ni_cfg.msg_timeout)
-      && !(h1_restart && h1_conn_q == scan_q);
+  assign deadline = now_q + TIME_W'(ni_cfg.msg_timeout);
+  assign issue_head = issue_valid && nonempty_q[issue_conn] && head_q[issue_conn] == issue_entry;
+
+  always_comb begin
+    for (int conn = 0; conn < NCONN; conn++) begin
+      restart[conn] = (h1_restart && h1_conn_q == conn_t'(conn))
+          || (issue_head && issue_conn == conn_t'(conn))
+          || (commit_remove && commit_conn == conn_t'(conn))
+          || (alloc_valid && !nonempty_q[h0_conn] && h0_conn == conn_t'(conn));
+      overdue[conn] = now_q - deadline_q[conn];
+      expire[conn] = armed_q[conn] && nonempty_q[conn] && !timeout_q[conn] && !restart[conn]
+          && !overdue[conn][TIME_W-1];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_q <= '0;
-      now_q  <= '0;
-    end else begin
-      scan_q <= 32'(scan_q) == NCONN - 1 ? '0 : scan_q + 1'b1;
-      now_q  <= now_q + 1'b1;
-    end
+    if (!rst_n) now_q <= '0;
+    else now_q <= now_q + 1'b1;
   end
 
   // CONNECTION RESET
@@ -471,8 +484,10 @@ module ck_eject_msg
       tail_q      <= '0;
       nonempty_q  <= '0;
       check_q     <= '0;
-      since_q     <= '0;
+      deadline_q  <= '0;
+      armed_q     <= '0;
       timeout_q   <= '0;
+      late_q      <= '0;
     end else begin
       // release picks that found nothing
       if (pick_none) check_q[pick_conn] <= 1'b0;
@@ -491,8 +506,8 @@ module ck_eject_msg
             if (!nonempty_q[h0_conn]) begin
               head_q[h0_conn]     <= free_idx;
               nonempty_q[h0_conn] <= 1'b1;
-              since_q[h0_conn]    <= now_q;
               timeout_q[h0_conn]  <= 1'b0;
+              late_q[h0_conn]     <= 1'b0;
             end
           end
           ACT_NACK: begin
@@ -508,21 +523,26 @@ module ck_eject_msg
         if (h1_last) open_q[h1_conn_q] <= 1'b0;
       end
 
-      // a packet accepted for the head message restarts its timer
-      if (h1_restart) since_q[h1_conn_q] <= now_q;
+      // head timers
+      for (int conn = 0; conn < NCONN; conn++) begin
+        if (restart[conn]) begin
+          deadline_q[conn] <= deadline;
+          armed_q[conn]    <= ni_cfg.msg_timeout != '0;
+        end
+        if (expire[conn]) begin
+          timeout_q[conn] <= 1'b1;
+          check_q[conn]   <= 1'b1;
+        end
+      end
 
       if (b_valid) check_q[b_conn] <= 1'b1;
-
-      if (scan_hit) begin
-        timeout_q[scan_q] <= 1'b1;
-        check_q[scan_q]   <= 1'b1;
-      end
+      if (b_valid && timeout_q[b_conn] && head_q[b_conn] == b_entry) late_q[b_conn] <= 1'b1;
 
       // release commit
       if (commit_valid) check_q[commit_conn] <= 1'b1;
       if (commit_remove) begin
         timeout_q[commit_conn] <= 1'b0;
-        since_q[commit_conn]   <= now_q;
+        late_q[commit_conn]    <= 1'b0;
         if (commit_last) begin
           nonempty_q[commit_conn] <= 1'b0;
           open_q[commit_conn]     <= 1'b0;
@@ -568,20 +588,17 @@ module ck_eject_msg
       .b_error        (b_error),
       .gap_clear      (gap_clear),
       .gap_clear_entry(commit_entry),
-      .free_valid     (free_valid),
-      .free_entry     (free_entry),
+      .remove_valid   (remove_valid),
+      .remove_entry   (remove_entry),
       .close_valid    (reset_apply),
       .close_conn     (reset_idx_q),
       .look_entry     (look_entry),
       .look_done      (look_done),
       .look_gap       (look_gap),
-      .look_idle      (look_idle),
       .look_read_err  (look_read_err),
       .look_write_err (look_write_err),
       .look_closed    (look_closed),
       .look_next      (look_next),
-      .scan_entry     (scan_entry),
-      .scan_done      (scan_done),
       .data_entry     (data_entry),
       .data_open      (data_open)
   );
@@ -635,17 +652,18 @@ module ck_eject_msg
 
   // EVENTS
   // The later packets of a message refused with a NACK are dropped without being counted.
-  // A DATA packet failing the entry check is dropped from the accounting stage, which never
-  // shares a cycle with a header decision.
+  // A DATA packet failing the entry check, and a packet of a timed-out head, are dropped from
+  // the accounting stage, which never shares a cycle with a header decision.
   logic h0_dropped;
   logic h1_dropped;
 
   assign h0_dropped = h0_go && h0_action == ACT_DROP
       && !(h0_conn_ok && h0_hdr_q.route.ptype == PT_EAGER_NEXT && refused_q[h0_conn]);
-  assign h1_dropped = h1_valid_q && h1_data_q && !h1_data_ok;
+  assign h1_dropped = h1_late || (h1_valid_q && h1_data_q && !h1_data_ok);
   assign evt_drop = h0_dropped || h1_dropped;
   assign evt_rts = h0_go && h0_rts && h0_action != ACT_DROP;
-  assign evt_data_drop = (h0_dropped && h0_hdr_q.route.ptype == PT_DATA) || h1_dropped;
+  assign evt_data_drop = (h0_dropped && h0_hdr_q.route.ptype == PT_DATA)
+      || (h1_dropped && h1_data_q);
   assign evt_nack = h0_go && h0_action == ACT_NACK;
   assign evt_seq_gap = alloc_valid && h0_gap;
   assign evt_timeout = commit_timeout;
@@ -683,8 +701,10 @@ module ck_eject_msg
     for (int conn = 0; conn < NCONN; conn++) used_total += list_len[conn];
   end
 
+  // Entries out of their lists that still wait for write responses are held by the tracker.
   a_free_plus_used :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + used_total == ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(free_count) + used_total + $countones(u_trk.held_q) == ENTRIES);
   for (genvar conn = 0; conn < NCONN; conn++) begin : g_list
     a_nonempty :
     assert property (@(posedge clk) disable iff (!rst_n) nonempty_q[conn] == (list_len[conn] != 0));

@@ -10,6 +10,7 @@ module ck_eject_release
     input logic [CFG.recv_conns-1:0] check,
     input logic [CFG.recv_conns-1:0] nonempty,
     input logic [CFG.recv_conns-1:0] timeout,
+    input logic [CFG.recv_conns-1:0] late,  // a write response of the head came after its timeout
     input logic [CFG.recv_conns-1:0][TRACKER_W-1:0] head,
     input logic hold_off,  // a connection reset waits
     // HEADER STAGES
@@ -22,7 +23,6 @@ module ck_eject_release
     output logic [TRACKER_W-1:0] look_entry,
     input logic look_done,
     input logic look_gap,
-    input logic look_idle,
     input logic look_read_err,
     input logic look_write_err,
     input logic look_closed,  // incomplete at a reset of its connection
@@ -87,7 +87,9 @@ module ck_eject_release
   // The round-robin choice among connections to check is registered, so the release decision
   // starts from flops. One release is in flight at a time: a decision in one cycle, its commit in
   // the next. A connection waiting for completion or response space keeps its check bit and is
-  // passed over until there is room, so it never holds up headers or other connections.
+  // passed over until there is room, so it never holds up headers or other connections. A
+  // closed or timed-out head leaves without waiting for its writes, and the tracker holds its
+  // entry until they are back.
   logic     [ NCONN-1:0] arb_grant;
   logic     [CONN_W-1:0] arb_conn;
   logic                  arb_any;
@@ -139,14 +141,12 @@ module ck_eject_release
       r0_kind = REL_NONE;
     end else if (look_gap) begin
       r0_kind = r0_cpl_space && r0_ram_free ? REL_GAP : REL_WAIT;
-    end else if (look_done) begin
-      r0_kind = r0_cpl_space && r0_resp_space && r0_ram_free ? REL_DONE : REL_WAIT;
     end else if (look_closed) begin
-      if (!look_idle) r0_kind = REL_NONE;
-      else r0_kind = r0_busy ? REL_WAIT : REL_FLUSH;
+      r0_kind = r0_busy ? REL_WAIT : REL_FLUSH;
+    end else if (look_done && !late[pick_conn]) begin
+      r0_kind = r0_cpl_space && r0_resp_space && r0_ram_free ? REL_DONE : REL_WAIT;
     end else if (timeout[pick_conn]) begin
-      if (!look_idle) r0_kind = REL_NONE;
-      else if (r0_busy || !r0_cpl_space || !r0_ram_free) r0_kind = REL_WAIT;
+      if (r0_busy || !r0_cpl_space || !r0_ram_free) r0_kind = REL_WAIT;
       else r0_kind = REL_TIMEOUT;
     end
   end
@@ -256,6 +256,8 @@ module ck_eject_release
   assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> !look_closed);
   a_release_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) r1_valid_q |-> nonempty[r1_conn_q]);
+  a_late_timed_out :
+  assert property (@(posedge clk) disable iff (!rst_n) (late & ~timeout) == '0);
 `endif
 
 endmodule

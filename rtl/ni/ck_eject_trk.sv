@@ -34,8 +34,8 @@ module ck_eject_trk
     // RELEASE
     input  logic              gap_clear,
     input  logic [ IDX_W-1:0] gap_clear_entry,
-    input  logic              free_valid,
-    input  logic [ IDX_W-1:0] free_entry,
+    input  logic              remove_valid,     // entry leaves its connection's list
+    input  logic [ IDX_W-1:0] remove_entry,
     // CONNECTION RESET
     input  logic              close_valid,
     input  logic [CONN_W-1:0] close_conn,
@@ -43,13 +43,10 @@ module ck_eject_trk
     input  logic [ IDX_W-1:0] look_entry,
     output logic              look_done,
     output logic              look_gap,
-    output logic              look_idle,
     output logic              look_read_err,
     output logic              look_write_err,
     output logic              look_closed,
     output logic [ IDX_W-1:0] look_next,
-    input  logic [ IDX_W-1:0] scan_entry,
-    output logic              scan_done,
     input  logic [ IDX_W-1:0] data_entry,
     output logic              data_open
 );
@@ -66,7 +63,35 @@ module ck_eject_trk
   logic [ENTRIES-1:0]             rdv_open_q;
   logic [ENTRIES-1:0][CONN_W-1:0] conn_q;
   logic [ENTRIES-1:0]             closed_q;  // incomplete at a reset of its connection
+  logic [ENTRIES-1:0]             held_q;  // out of its list, waits for its write responses
   logic [ENTRIES-1:0]             done;
+
+  // RELEASE AND DRAIN
+  // An entry that leaves its list with writes still out is held, and freed one cycle after the
+  // response that brings its count to zero. That response is remembered rather than searched
+  // for, so the held entries cost no priority encoder. A removal in the cycle of such a response
+  // reads the old count and holds the entry, and the remembered response frees it a cycle later.
+  logic                           free_valid;
+  logic [ IDX_W-1:0]              free_entry;
+  logic                           hold_valid;
+  logic                           drain_check_q;
+  logic [ IDX_W-1:0]              drain_entry_q;
+  logic                           drain_valid;
+
+  assign free_valid  = remove_valid && outstanding_q[remove_entry] == '0;
+  assign free_entry  = remove_entry;
+  assign hold_valid  = remove_valid && outstanding_q[remove_entry] != '0;
+  assign drain_valid = drain_check_q && held_q[drain_entry_q] && outstanding_q[drain_entry_q] == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_check_q <= 1'b0;
+      drain_entry_q <= '0;
+    end else begin
+      drain_check_q <= b_valid;
+      if (b_valid) drain_entry_q <= b_entry;
+    end
+  end
 
   // FREE MAP
   // The lowest free entry is found in groups of 16 and registered, so an allocation starts from
@@ -110,7 +135,8 @@ module ck_eject_trk
     end else begin
       if (alloc_valid) free_q[free_idx] <= 1'b0;
       if (free_valid) free_q[free_entry] <= 1'b1;
-      free_count <= free_count + CNT_W'(free_valid) - CNT_W'(alloc_valid);
+      if (drain_valid) free_q[drain_entry_q] <= 1'b1;
+      free_count <= free_count + CNT_W'(free_valid) + CNT_W'(drain_valid) - CNT_W'(alloc_valid);
     end
   end
 
@@ -126,6 +152,7 @@ module ck_eject_trk
       rdv_open_q    <= '0;
       conn_q        <= '0;
       closed_q      <= '0;
+      held_q        <= '0;
     end else begin
       if (link_valid) next_q[link_from] <= link_to;
 
@@ -143,7 +170,8 @@ module ck_eject_trk
       // and takes no more DATA, so it can never complete.
       if (close_valid) begin
         for (int entry = 0; entry < ENTRIES; entry++) begin
-          if (!free_q[entry] && !all_acc_q[entry] && conn_q[entry] == close_conn) begin
+          if (!free_q[entry] && !held_q[entry] && !all_acc_q[entry]
+              && conn_q[entry] == close_conn) begin
             closed_q[entry]   <= 1'b1;
             rdv_open_q[entry] <= 1'b0;
           end
@@ -162,7 +190,9 @@ module ck_eject_trk
         all_acc_q[acc_entry]  <= 1'b1;
         rdv_open_q[acc_entry] <= 1'b0;
       end
-      if (free_valid) rdv_open_q[free_entry] <= 1'b0;
+      if (remove_valid) rdv_open_q[remove_entry] <= 1'b0;
+      if (hold_valid) held_q[remove_entry] <= 1'b1;
+      if (drain_valid) held_q[drain_entry_q] <= 1'b0;
       if (poison_valid) read_err_q[poison_entry] <= 1'b1;
       if (b_valid && b_error) write_err_q[b_entry] <= 1'b1;
       if (gap_clear) gap_q[gap_clear_entry] <= 1'b0;
@@ -176,12 +206,10 @@ module ck_eject_trk
 
   assign look_done      = done[look_entry];
   assign look_gap       = gap_q[look_entry];
-  assign look_idle      = outstanding_q[look_entry] == '0;
   assign look_read_err  = read_err_q[look_entry];
   assign look_write_err = write_err_q[look_entry];
   assign look_closed    = closed_q[look_entry];
   assign look_next      = next_q[look_entry];
-  assign scan_done      = done[scan_entry];
   assign data_open      = 32'(data_entry) < ENTRIES && rdv_open_q[data_entry];
 
   // ASSERTIONS
@@ -201,6 +229,29 @@ module ck_eject_trk
   a_no_double_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     alloc_valid && free_valid |-> free_idx != free_entry);
+  a_drain_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_valid |-> !free_q[drain_entry_q] && !(free_valid && free_entry == drain_entry_q)
+        && !(alloc_valid && free_idx == drain_entry_q));
+  a_remove_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    remove_valid |-> !free_q[remove_entry] && !held_q[remove_entry]);
+  a_held_no_block :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !held_q[acc_entry]);
+  a_held_used :
+  assert property (@(posedge clk) disable iff (!rst_n) (held_q & free_q) == '0);
+  // A held entry whose writes are all back is freed in that same cycle.
+  logic [ENTRIES-1:0] held_idle;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      held_idle[entry] = held_q[entry] && outstanding_q[entry] == '0;
+    end
+  end
+
+  a_held_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_idle == '0 || (drain_valid && held_idle == ENTRIES'(1) << drain_entry_q));
   a_acc_used :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> !free_q[acc_entry]);
   a_b_used :

@@ -26,6 +26,9 @@ module ck_eject_wr
     output axi_req_t                 axi_req,
     input  axi_rsp_t                 axi_rsp,
     // ENTRY UPDATES
+    output logic                     issue_valid,      // a burst's address is taken
+    output logic     [TRACKER_W-1:0] issue_entry,
+    output logic     [   CONN_W-1:0] issue_conn,
     output logic                     poison_valid,
     output logic     [TRACKER_W-1:0] poison_entry,
     output logic                     b_valid,
@@ -215,6 +218,7 @@ module ck_eject_wr
   // A packet crossing a 4 KB boundary is written as two bursts, issued one after the other.
   logic                    aw_valid_q;
   ck_axi_ax_t              aw_q;
+  burst_t                  aw_burst_q;
   logic                    second_q;
   logic                    split;
   logic                    aw_load;
@@ -232,10 +236,12 @@ module ck_eject_wr
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
       aw_q       <= '0;
+      aw_burst_q <= '0;
       second_q   <= 1'b0;
     end else begin
       if (aw_load) begin
         aw_valid_q <= 1'b1;
+        aw_burst_q <= '{entry: job.entry, conn: job.conn};
         aw_q <= '{
             id: '0,
             addr: aw_addr,
@@ -262,6 +268,9 @@ module ck_eject_wr
   assign aw_fire     = aw_valid_q && axi_rsp.aw_ready;
   assign w_fire      = w_out_valid && axi_rsp.w_ready;
   assign w_out_ready = w_fire;
+  assign issue_valid = aw_fire;
+  assign issue_entry = aw_burst_q.entry;
+  assign issue_conn  = aw_burst_q.conn;
 
   // WRITE RESPONSES
   // Every burst uses ID 0, so responses return in issue order.

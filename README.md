@@ -67,8 +67,10 @@ active-low reset.
   per-connection lists, DATA placed at base plus offset in any order, AXI4 writes with WSTRB,
   completions and ACKs released in sequence per connection, NACK on a full tracker, response
   space reserved for every request credit so that responses always sink, sequence-gap detection
-  and message timeouts at both ends. A receive connection reset closes the connection's incomplete
-  entries, which take no more DATA and are freed without a completion once their writes are back.
+  and message timeouts at both ends. A receive message also times out when its write responses
+  do not return, and its entry is freed once they do. A receive connection reset closes the
+  connection's incomplete entries, which take no more DATA, leave without a completion and are
+  freed once their writes are back.
 - APB registers for configuration, connection tables, power idle count and state, error,
   power and performance counters and one interrupt, with the C header `sw/ck_icn_regs.h`.
 
@@ -343,8 +345,10 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   ports of `ck_icn`.
 - A CTS or NACK still waits one cycle in the header stage when an ACK enters the response queue in
   the same cycle.
-- Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker entry
-  is not detected.
+- Send message timeouts are detected up to 66 cycles late (receive timeouts are found in the cycle
+  they fall due). A DATA block delivered twice to one tracker entry is not detected, because the
+  entry keeps a count of blocks, not a map of up to 4,096 of them, and the network delivers every
+  packet once.
 - Formal gaps. The starvation bound is proved only at a small size, with heads on fixed outputs,
   outputs always enabled and tails read without gaps (see Formal proofs). At full size it rests on
   the specification's derivation and on the router benches' assertion. A variant with tails read
