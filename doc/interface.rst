@@ -1057,21 +1057,16 @@ blocks have been accepted and all its write responses have been taken (BVALID an
 cycle T + ``MSG_TIMEOUT`` or earlier. A response taken in the next cycle is too late. The timer
 therefore measures inactivity of both the sender and the memory. A message whose packets are
 accepted, and whose bursts are issued, less than ``MSG_TIMEOUT`` cycles apart never times out,
-and one whose memory never answers times out ``MSG_TIMEOUT`` cycles after its last AW handshake.
-The timeout is found in the cycle it falls due.
+and a head whose memory never answers times out ``MSG_TIMEOUT`` cycles after its last start.
 
-A timed-out message completes with status TIMEOUT and no ACK, and ``rx_timeout`` is counted when
-its completion enters the completion queue. It is released in its turn like a complete entry,
-without waiting for its write responses. With the completion port ready and no other release
-pending, the completion is offered on the port 4 cycles after the timer expires, and later while
-releases of other connections or completions wait. Until the completion has been released:
-
-- packets of the message accepted after the cycle of expiry are dropped without a write and
-  counted as ``drop_pkt``, and DATA packets also as ``data_drop``;
-- write responses that return do not change the outcome.
-
-Bursts that the message had accepted before it timed out are still issued. Their responses are
-taken as usual, and SLVERR or DECERR still counts ``write_error``. The tracker entry is freed
+A timed-out message completes with status TIMEOUT and no ACK. ``rx_timeout`` is counted, and
+its interrupt source is set, when its completion enters the completion queue. The message is
+released in its turn like a complete entry, without waiting for its write responses. With the
+completion port ready and no other release or completion waiting, its completion is offered on
+the port in cycle T + ``MSG_TIMEOUT`` + 5, and later otherwise. From the cycle after expiry on,
+packets of the message are dropped without a write and counted as ``drop_pkt``, and DATA
+packets also as ``data_drop``. Bursts that it had accepted before are still issued, and their
+responses are taken as usual, with SLVERR or DECERR still counted as ``write_error``. The tracker entry is freed
 when the completion enters the completion queue, or when the last outstanding write response
 of the message is taken, whichever is later. Nothing is released when those responses return,
 neither a second completion nor an ACK. Until it is freed, the entry counts toward Tracker full.
@@ -1122,7 +1117,8 @@ injected (its RTS for a rendezvous that ends without a CTS, its last queued DATA
 transfer cut by a reset). The status of a rendezvous follows the same rules as that of an eager
 message. Receive completions of one connection leave in sequence order, and after RCONN_RESET
 those of the messages before it leave first (see Connection reset). Send and receive completions
-alternate when both wait, and the order between connections is free.
+alternate when both wait, and the order between connections is free. A timed-out receive message
+takes its place in this order with its TIMEOUT record (see Message timeout).
 
 A connection reset does not reorder send completions, although the new messages are numbered from
 zero again. The messages issued before SCONN_RESET complete, in sequence order among themselves,

@@ -5,7 +5,7 @@ module ck_eject_tb;
   localparam ck_cfg_t CFG = CK_CFG_DEFAULT;
   localparam int NCONN = CFG.recv_conns;
   localparam int WATCHDOG = 400_000;
-  localparam int CPL_DELAY = 8;  // timeout to completion taken, port ready, nothing else releasing
+  localparam int CPL_DELAY = 5;  // expiry to completion taken, port ready, nothing else waiting
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -2035,9 +2035,9 @@ module ck_eject_tb;
     wait_cpl_count(30, 1, released, 2 * TIMEOUT);
     $display("timeout_held: last AW in cycle %0d, TIMEOUT completion taken in cycle %0d", last_aw,
              released);
-    if (released <= last_aw + TIMEOUT || released > last_aw + TIMEOUT + CPL_DELAY)
-      fail($sformatf("TIMEOUT completion %0d cycles after the last AW, expected %0d to %0d",
-                     released - last_aw, TIMEOUT + 1, TIMEOUT + CPL_DELAY));
+    if (released != last_aw + TIMEOUT + CPL_DELAY)
+      fail($sformatf("TIMEOUT completion %0d cycles after the last AW, expected %0d",
+                     released - last_aw, TIMEOUT + CPL_DELAY));
     if (b_cycles.size() != 0) fail("a held response was taken");
     if (32'(u_dut.u_msg.free_count) != CFG.tracker_entries - 2)
       fail($sformatf("%0d entries free with one held and one listed", u_dut.u_msg.free_count));
@@ -2089,8 +2089,9 @@ module ck_eject_tb;
     wait_cpl_count(conn, 0, released, 100);
     $display("timeout_edge: last AW in cycle %0d, response in cycle %0d, completion in cycle %0d",
              last_aw, b_cycles[1], released);
-    if (late && released > last_aw + TIMEOUT + CPL_DELAY)
-      fail($sformatf("TIMEOUT completion %0d cycles after the last AW", released - last_aw));
+    if (late && released != last_aw + TIMEOUT + CPL_DELAY)
+      fail($sformatf("TIMEOUT completion %0d cycles after the last AW, expected %0d",
+                     released - last_aw, TIMEOUT + CPL_DELAY));
     wait_done();
     repeat (200) @(posedge clk);
     b_hold = 1'b0;

@@ -429,13 +429,13 @@ module ck_eject_msg
   // Every head's deadline is compared with the free-running count in every cycle, so a timeout
   // is found in the cycle it falls due. A restart in that cycle wins. A write response that
   // returns after the timeout marks the head late, so it still completes with TIMEOUT.
-  logic  [ NCONN-1:0]             restart;
-  logic  [ NCONN-1:0]             expire;
-  logic  [ NCONN-1:0][TIME_W-1:0] overdue;
-  logic  [TIME_W-1:0]             deadline;
-  logic                           issue_head;
+  logic [ NCONN-1:0]             restart;
+  logic [ NCONN-1:0]             expire;
+  logic [ NCONN-1:0][TIME_W-1:0] overdue;
+  logic [TIME_W-1:0]             deadline;
+  logic                          issue_head;
 
-  assign deadline = now_q + TIME_W'(ni_cfg.msg_timeout);
+  assign deadline   = now_q + TIME_W'(ni_cfg.msg_timeout);
   assign issue_head = issue_valid && nonempty_q[issue_conn] && head_q[issue_conn] == issue_entry;
 
   always_comb begin
@@ -703,8 +703,9 @@ module ck_eject_msg
 
   // Entries out of their lists that still wait for write responses are held by the tracker.
   a_free_plus_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(free_count) + used_total + $countones(u_trk.held_q) == ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + used_total + $countones(
+      u_trk.held_q
+  ) == ENTRIES);
   for (genvar conn = 0; conn < NCONN; conn++) begin : g_list
     a_nonempty :
     assert property (@(posedge clk) disable iff (!rst_n) nonempty_q[conn] == (list_len[conn] != 0));

@@ -72,15 +72,15 @@ module ck_eject_trk
   // for, so the held entries cost no priority encoder. A removal in the cycle of such a response
   // reads the old count and holds the entry, and the remembered response frees it a cycle later.
   logic                           free_valid;
-  logic [ IDX_W-1:0]              free_entry;
+  logic [  IDX_W-1:0]             free_entry;
   logic                           hold_valid;
   logic                           drain_check_q;
-  logic [ IDX_W-1:0]              drain_entry_q;
+  logic [  IDX_W-1:0]             drain_entry_q;
   logic                           drain_valid;
 
-  assign free_valid  = remove_valid && outstanding_q[remove_entry] == '0;
-  assign free_entry  = remove_entry;
-  assign hold_valid  = remove_valid && outstanding_q[remove_entry] != '0;
+  assign free_valid = remove_valid && outstanding_q[remove_entry] == '0;
+  assign free_entry = remove_entry;
+  assign hold_valid = remove_valid && outstanding_q[remove_entry] != '0;
   assign drain_valid = drain_check_q && held_q[drain_entry_q] && outstanding_q[drain_entry_q] == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
