@@ -206,7 +206,7 @@ testbenches and run there in Verilator.
 | proof | property | engine | depth | result |
 |---|---|---|---|---|
 | `ck_link.bmc` | transmitter and receiver over a channel that drops words and flips sideword bits, with lost ACKs and NAKs: every sequenced word delivered once and in order, credits never handed out twice or before they are freed, a NAK answered by an accepted replay within 7 cycles on a clean channel | smtbmc bitwuzla | bounded, 17 | pass |
-| `ck_eject.bmc` | at the ports of `ck_eject`: receive completions and ACKs leave in sequence per connection, a tracker entry is freed only while allocated and allocated only while free | smtbmc bitwuzla | bounded, 14 | pass |
+| `ck_eject.bmc` | at the ports of `ck_eject`, with `MSG_TIMEOUT` of 0 to 3 cycles changing at any time: receive completions and ACKs leave in sequence per connection, a tracker entry is freed only while allocated (at its release or when a timed-out or closed entry's writes are back) and allocated only while free | smtbmc bitwuzla | bounded, 14 | pass |
 | `ck_ibuf.slots` | every slot in exactly one of the free map, the read stage or a VC list, credit count equal to occupancy plus packets in flight, reservations held, escape VC at most 2 | smtbmc yices | bounded, 8 | pass |
 | `ck_ibuf.flits` | each packet's flits leave together, in order and once | smtbmc yices | bounded, 9 | pass |
 | `ck_swalloc.prove` | at most one grant per output, grants only to a free or freeing input and output, every grant has taken its credit | smtbmc yices | k-induction, 4 | pass |
