@@ -2134,6 +2134,48 @@ module ck_eject_tb;
     wait_done();
   endtask
 
+  // A closed entry whose writes are held leaves its list at once, so the new message behind it
+  // becomes the head and times out while the closed entry still waits for its responses.
+  task automatic test_timeout_behind_closed();
+    localparam int TIMEOUT = 200;
+    longint unsigned base;
+    longint unsigned last_aw;
+    longint unsigned released;
+    int tracker;
+    all_ready();
+    ni_cfg.msg_timeout = 24'(TIMEOUT);
+    b_hold = 1'b1;
+    record_handshakes = 1'b1;
+    base = page_base(1000);
+    send_rts(0, 38, 0, base, 1000, 32'h380, 1'b0);
+    exp_rts++;
+    wait_cts(38, 0);
+    tracker = cts_tracker[msg_key(38, 0)];
+    send_data_packet(1, 38, 0, tracker, 0, 1000);
+    placed.push_back('{38, 0, base, 256, -1});
+    wait_bursts(1);
+    pulse_rconn_reset(38);
+    forget_rdv(38, 0);
+    repeat (10) @(posedge clk);
+    base = page_base(64);
+    placed.push_back('{38, 0, base, 64, -1});
+    exp_cpl[38].push_back('{38, 0, 64, 32'h381, ST_TIMEOUT});
+    exp_timeout++;
+    send_message(0, 38, 0, base, 64, 32'h381);
+    wait_bursts(2);
+    last_aw = aw_cycles[1];
+    wait_cpl_count(38, 0, released, 2 * TIMEOUT);
+    if (released != last_aw + TIMEOUT + CPL_DELAY)
+      fail($sformatf("TIMEOUT completion %0d cycles after the last AW, expected %0d",
+                     released - last_aw, TIMEOUT + CPL_DELAY));
+    if (32'(u_dut.u_msg.free_count) != CFG.tracker_entries - 2)
+      fail($sformatf("%0d entries free with two held", u_dut.u_msg.free_count));
+    release_response(0, 0);
+    release_response(1, 0);
+    wait_done();
+    b_hold = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2186,6 +2228,7 @@ module ck_eject_tb;
       "timeout_edge": test_timeout_edge(1'b0);
       "timeout_edge_late": test_timeout_edge(1'b1);
       "timeout_late_data": test_timeout_late_data();
+      "timeout_behind_closed": test_timeout_behind_closed();
       default: fail({"unknown test ", test_name});
     endcase
     // received responses on output 1 are not queued, so only output 0 is checked in order
