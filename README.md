@@ -67,8 +67,10 @@ active-low reset.
   per-connection lists, DATA placed at base plus offset in any order, AXI4 writes with WSTRB,
   completions and ACKs released in sequence per connection, NACK on a full tracker, response
   space reserved for every request credit so that responses always sink, sequence-gap detection
-  and message timeouts at both ends. A receive connection reset closes the connection's incomplete
-  entries, which take no more DATA and are freed without a completion once their writes are back.
+  and message timeouts at both ends. A receive message also times out when its write responses
+  do not return, and its entry is freed once they do. A receive connection reset closes the
+  connection's incomplete entries, which take no more DATA, leave without a completion and are
+  freed once their writes are back.
 - APB registers for configuration, connection tables, power idle count and state, error,
   power and performance counters and one interrupt, with the C header `sw/ck_icn_regs.h`.
 
@@ -204,7 +206,7 @@ testbenches and run there in Verilator.
 | proof | property | engine | depth | result |
 |---|---|---|---|---|
 | `ck_link.bmc` | transmitter and receiver over a channel that drops words and flips sideword bits, with lost ACKs and NAKs: every sequenced word delivered once and in order, credits never handed out twice or before they are freed, a NAK answered by an accepted replay within 7 cycles on a clean channel | smtbmc bitwuzla | bounded, 17 | pass |
-| `ck_eject.bmc` | at the ports of `ck_eject`: receive completions and ACKs leave in sequence per connection, a tracker entry is freed only while allocated and allocated only while free | smtbmc bitwuzla | bounded, 14 | pass |
+| `ck_eject.bmc` | at the ports of `ck_eject`, with `MSG_TIMEOUT` of 0 to 3 cycles changing at any time: receive completions and ACKs leave in sequence per connection, a tracker entry is freed only while allocated (at its release or when a timed-out or closed entry's writes are back) and allocated only while free | smtbmc bitwuzla | bounded, 14 | pass |
 | `ck_ibuf.slots` | every slot in exactly one of the free map, the read stage or a VC list, credit count equal to occupancy plus packets in flight, reservations held, escape VC at most 2 | smtbmc yices | bounded, 8 | pass |
 | `ck_ibuf.flits` | each packet's flits leave together, in order and once | smtbmc yices | bounded, 9 | pass |
 | `ck_swalloc.prove` | at most one grant per output, grants only to a free or freeing input and output, every grant has taken its credit | smtbmc yices | k-induction, 4 | pass |
@@ -343,8 +345,10 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   ports of `ck_icn`.
 - A CTS or NACK still waits one cycle in the header stage when an ACK enters the response queue in
   the same cycle.
-- Message timeouts are detected up to 66 cycles late. A block delivered twice to one tracker entry
-  is not detected.
+- Send message timeouts are detected up to 66 cycles late (receive timeouts are found in the cycle
+  they fall due). A DATA block delivered twice to one tracker entry is not detected, because the
+  entry keeps a count of blocks, not a map of up to 4,096 of them, and the network delivers every
+  packet once.
 - Formal gaps. The starvation bound is proved only at a small size, with heads on fixed outputs,
   outputs always enabled and tails read without gaps (see Formal proofs). At full size it rests on
   the specification's derivation and on the router benches' assertion. A variant with tails read
@@ -422,6 +426,3 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     cycles after the release (seed 47), later than the test's limit for an access in the first
     cycles after a reset. It passed on the design before the network interface fixes that land
     with it, and the cause was not found.
-  - `top_interrupts`: a receive message whose write responses are held for 3,000 cycles with
-    MSG_TIMEOUT at 250 never times out. It completes OK with an ACK once the responses return,
-    after its sender has completed it with TIMEOUT, and `rx_timeout` is not counted.
