@@ -672,6 +672,12 @@ when it has received 16 good TRAIN words in a row and either a TRAIN word with `
 good word other than TRAIN. A fresh link must also have loaded its credit counts (see Partner
 reset). Until it leaves training the link accepts no flit from the router.
 
+The state in ``LINK_STATUS`` shows up from the first cycle ``u`` after training. A word is chosen
+two cycles before it is on ``phy_tx``, so the last TRAIN word is on ``phy_tx`` by cycle ``u + 1``
+and the first word after training (a REPLAY marker, a CARRIER, a NAK or a flit) in cycle ``u + 2``
+or later. An APB read whose setup phase falls in the cycle of that first word, or later, therefore
+returns up unless the link has left up again.
+
 A TRAIN word carries ``fresh``, set while the sender has not completed a bring-up since its own
 reset, and, sampled in the same cycle, the occupancy of each VC of the input fed by this link and
 the cumulative credit counters of the link region.
@@ -1419,6 +1425,13 @@ Bring-up. Wake always retrains, because the PHY gives no other sign that both re
 again, and training also detects a partner that was reset while this side was asleep. The time
 from demand to the first flit on ``phy_tx`` is therefore the PHY's wake delay plus one training,
 about 80 cycles with the 40-cycle round trip.
+
+The block supports a PHY wake delay of up to 1,000 cycles, counted from the cycle in which a
+PHY's ``lp_req`` falls to the first cycle in which it passes words again and its partner sees
+``lock``. The bound comes from the wake probe below. Both ends train while the later PHY wakes,
+and a wake that keeps ``lock`` low in training for 1,024 cycles is taken for a partner left in low
+power and probed, which starts the wake again. The remaining 24 cycles cover the partner's
+``wake_det`` and its own ``lp_req`` falling. The 4,096-cycle limit of Wake error is looser.
 
 Demand during the entry handshake. A requester that withdraws its request (see Entry handshake)
 stays up, and its first flit follows the LP_CANCEL. Demand that can no longer stop the entry costs
