@@ -603,13 +603,24 @@ counter applies the difference from the last value it accepted. At most ten pack
 are outstanding, so the difference never wraps.
 
 Every header and every link-control word carries the current ACK and credit counters, so a
-change of either rides in the next one that leaves. A CARRIER is sent only when a change would
-otherwise miss its deadline, and it then leaves in the deadline's cycle. With the link up, the ACK
-of a word that arrives on ``phy_rx`` in cycle ``r`` leaves on ``phy_tx`` by cycle ``r + 18``, and
-a packet freed in cycle ``f`` (``rx_free_valid``) is credited on ``phy_tx`` by cycle ``f + 16``.
-A CARRIER is also due, with the same 14-cycle wait, when the link enters UP, after it receives a
-good REPLAY, and after 256 cycles in which it has sent nothing, so a carrier lost on the wire
-delays credits but never strands them.
+change of either rides in the next one that leaves. With the link up, the ACK of a word that
+arrives on ``phy_rx`` in cycle ``r`` leaves on ``phy_tx`` by cycle ``r + 18``, and a packet freed
+in cycle ``f`` (``rx_free_valid``) is credited on ``phy_tx`` by cycle ``f + 16``.
+
+Early credits. A credit change does not wait for a header when the transmitter has nothing else
+to send. While the link is up and outside the entry handshake of Power, ``phy_tx`` carries a word
+in every cycle from ``f + 2`` until a header or link-control word with the new counter has been
+sent, and a CARRIER fills each cycle that would otherwise be empty. A freed packet on an idle link
+is therefore credited on ``phy_tx`` in cycle ``f + 2``. A change of the ACK alone does not send a
+CARRIER early, because a packet moves the ACK in each of its cycles and would draw one CARRIER per
+word at light load.
+
+A CARRIER is sent for an ACK change only when it would otherwise miss its deadline, and it then
+leaves in the deadline's cycle. A CARRIER is also due, with the same 14-cycle wait, when the link
+enters UP, after it receives a good REPLAY, and after 256 cycles in which it has sent nothing, so a
+carrier lost on the wire delays credits but never strands them. The 256-cycle keepalive also holds
+while the link is idle with low power disabled, so the partner never reaches its 1,024-cycle
+silence limit.
 
 Carrier deadline. The wait is set by the ACK loop of the replay buffer. A transmitter at full rate
 takes one word a cycle and holds at most 64 unacknowledged words, so the word taken in cycle
@@ -647,15 +658,15 @@ cycles the loop is:
 So ``w`` may be at most 14 cycles, and a CARRIER is chosen when the oldest unsent change has
 waited 13 cycles. The credit loop is looser. For a maximum packet whose header the router offers
 to the link in cycle ``t`` and which the partner's router passes straight on, the partner frees it
-at ``t + 36`` at the earliest, and the credit reaches ``tx_credit`` at ``t + 62 + w``. The next
-allocation can use it about three cycles later, and ten credits of one VC cover 90 cycles of
-maximum packets, so ``w`` up to about 25 keeps one VC at full rate. With both directions at full
-rate and maximum packets a header leaves every 9 cycles, every change rides in a header, and no
-CARRIER is sent.
+at ``t + 36`` at the earliest, and the credit reaches ``tx_credit`` at ``t + 61 + w``, where ``w``
+is zero when the partner's transmitter has a free cycle. The next allocation can use it about
+three cycles later, and ten credits of one VC cover 90 cycles of maximum packets, so ``w`` up to
+about 25 keeps one VC at full rate. With both directions at full rate and maximum packets a header
+leaves every 9 cycles, every change rides in a header, and no CARRIER is sent.
 
 Latency. A flit the router offers in cycle ``t`` is on ``phy_tx`` in cycle ``t + 2`` when the
 link is up and nothing else is due. A word on ``phy_rx`` in cycle ``r`` reaches the router's
-input in cycle ``r + 3``.
+input in cycle ``r + 3``, and the credits it carries are on ``tx_credit`` in cycle ``r + 3``.
 
 Bring-up
 ~~~~~~~~

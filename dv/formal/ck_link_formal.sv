@@ -29,7 +29,7 @@ module ck_link_formal
 );
 
   localparam int unsigned TOTAL_W = 8;
-  localparam int unsigned REGION_DELAY = 6;  // free to the returned total, through one word
+  localparam int unsigned REGION_DELAY = 5;  // free to the returned total, through one word
   localparam int unsigned RECOVER_LIMIT = 7;  // NAK taken to the replayed word accepted
 
   // RESET
@@ -143,6 +143,7 @@ module ck_link_formal
       .nak_request    (1'b0),
       .nak_sent       (nak_sent_local),
       .ack_request    (1'b0),
+      .credit_free    (free_valid),
       .credit_count   (local_count),
       .occupancy      ('0),
       .tx_valid       (tx_valid),
@@ -174,6 +175,8 @@ module ck_link_formal
   // RECEIVING END
   ck_rx_sync_t    sync;
   ck_rx_info_t    info;
+  logic           region_valid;
+  ck_credit_cnt_t region_credit;
   ck_seq_t        expected;
   logic           nak_request;
   logic           nak_sent;
@@ -199,6 +202,8 @@ module ck_link_formal
       .phy_valid      (rx_phy_valid),
       .phy_word       (rx_phy_word),
       .sync           (sync),
+      .region_valid   (region_valid),
+      .region_credit  (region_credit),
       .info           (info),
       .expected       (expected),
       .nak_request    (nak_request),
@@ -218,8 +223,8 @@ module ck_link_formal
       .free_valid  (1'b0),
       .free_vc     ('0),
       .local_count (receive_local),
-      .region_valid(info.region_valid),
-      .region_count(info.credit),
+      .region_valid(region_valid),
+      .region_count(region_credit),
       .region_base (1'b0),
       .region_block(1'b0),
       .tx_credit   (tx_credit)
@@ -359,7 +364,7 @@ module ck_link_formal
         returned_total[vc] <= returned_total[vc] + TOTAL_W'(tx_credit[vc]);
       end
       freed_history <= {freed_history[REGION_DELAY-2:0], freed_total};
-      region_seen   <= {region_seen[0], info.region_valid};
+      region_seen   <= {region_seen[0], region_valid};
     end
   end
 

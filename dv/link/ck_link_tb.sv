@@ -1239,6 +1239,117 @@ module ck_link_tb;
     drain();
   endtask
 
+  // EARLY CREDITS
+  // With PWR_IDLE at zero an idle link must keep sending keepalive carriers, so the partner never
+  // goes 1,024 cycles without a word and never retrains. A keepalive is due after 256 silent
+  // cycles and then waits up to the 14-cycle carrier deadline.
+  task automatic test_idle_keepalive();
+    int unsigned window;
+    longint unsigned last_word[NUM_SIDES];
+    longint unsigned longest_gap[NUM_SIDES];
+    window = 6000;
+    bring_up();
+    send(30, 30);
+    drain();
+    repeat (50) @(negedge clk);
+    clear_wire_counts();
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      last_word[side]   = cycle;
+      longest_gap[side] = 0;
+    end
+    for (int unsigned n = 0; n < window; n++) begin
+      @(negedge clk);
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (!link_up[side]) fail($sformatf("side %0d left up while idle", side));
+        if (phy_tx[side].valid) begin
+          if (cycle - last_word[side] > longest_gap[side]) longest_gap[side] = cycle - last_word[side];
+          last_word[side] = cycle;
+        end
+      end
+    end
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      $display("side %0d idle for %0d cycles: %0d carriers, longest gap %0d cycles", side, window,
+               wire_words(side, "CTL_CARRIER"), longest_gap[side]);
+      if (longest_gap[side] > 256 + 16) begin
+        fail($sformatf("side %0d was silent for %0d cycles with the keepalive at 256", side,
+                       longest_gap[side]));
+      end
+      if (wire_words(side, "CTL_CARRIER") < window / (256 + 16) - 1) begin
+        fail($sformatf("side %0d sent only %0d keepalive carriers", side,
+                       wire_words(side, "CTL_CARRIER")));
+      end
+      expect_no_events(side, "retrain");
+      expect_no_events(side, "crc_error");
+    end
+  endtask
+
+  // At light load a packet must not draw a CARRIER per payload word. Only side 0 sends, so side 1
+  // sends only carriers. A free on the idle side 1 leaves in a CARRIER two cycles later, and a
+  // credit word on phy_rx is on tx_credit three cycles later.
+  localparam int unsigned FREE_TO_WIRE = 2;
+  localparam int unsigned WIRE_TO_CREDIT = 3;
+
+  logic            light_watch = 1'b0;
+  longint unsigned light_free[$];
+  longint unsigned light_rx[$];
+  int unsigned     light_credits;
+
+  always @(posedge clk) begin
+    if (light_watch) begin
+      if (rx_free_valid[1]) light_free.push_back(cycle);
+      if (phy_tx[1].valid && light_free.size() != 0 &&
+          cycle - light_free[0] >= FREE_TO_WIRE) begin
+        if (cycle - light_free[0] != FREE_TO_WIRE || wire_kind(1) != W_CARRIER) begin
+          fail($sformatf("free in cycle %0d, first word after it a %s in cycle %0d", light_free[0],
+                         wire_kind(1).name(), cycle));
+        end
+        light_free.delete();
+      end
+      if (phy_rx[0].valid) light_rx.push_back(cycle);
+      while (light_rx.size() != 0 && cycle - light_rx[0] > WIRE_TO_CREDIT) void'(light_rx.pop_front());
+      if (tx_credit[0] != '0) begin
+        light_credits++;
+        if (light_rx.size() == 0 || cycle - light_rx[0] != WIRE_TO_CREDIT) begin
+          fail($sformatf("credit on tx_credit in cycle %0d without a word on phy_rx %0d cycles before",
+                         cycle, WIRE_TO_CREDIT));
+        end
+      end
+    end
+  end
+
+  task automatic test_light_load();
+    int unsigned packets;
+    int unsigned words;
+    int unsigned carriers;
+    packets = 40;
+    bring_up();
+    source_a.min_len = 8;
+    repeat (300) @(negedge clk);
+    clear_wire_counts();
+    light_credits = 0;
+    light_watch = 1'b1;
+    for (int unsigned k = 0; k < packets; k++) begin
+      send(1, 0);
+      repeat (150) @(negedge clk);
+    end
+    light_watch = 1'b0;
+    carriers = wire_words(1, "CTL_CARRIER");
+    words = 0;
+    foreach (wire_count[1][name]) words += wire_count[1][name];
+    $display("light load: %0d packets of 9 flits, side 1 sent %0d words, %0d of them CARRIER, %0d credit returns seen",
+             packets, words, carriers, light_credits);
+    $display("light load: %0.2f control words per packet", real'(words) / real'(packets));
+    if (words != carriers) fail("side 1 sent words other than CARRIER");
+    if (words > 2 * packets) begin
+      fail($sformatf("side 1 sent %0d control words for %0d packets, at most two per packet expected",
+                     words, packets));
+    end
+    if (light_credits != packets) begin
+      fail($sformatf("%0d credit returns for %0d packets", light_credits, packets));
+    end
+    drain();
+  endtask
+
   // LOW-POWER TESTS
   // Side 1 holds the last packets long after the traffic stops, so their credits are still owed
   // when side 0 becomes idle. Entry must wait for them, and every credit must arrive.
@@ -1851,6 +1962,8 @@ module ck_link_tb;
       "lp_late_demand": test_lp_late_demand();
       "single_nak": test_single_nak();
       "idle_quiet": test_idle_quiet();
+      "idle_keepalive": test_idle_keepalive();
+      "light_load": test_light_load();
       "quiet_no_nak": test_quiet_no_nak();
       "train_broken_run": test_train_broken_run();
       default: fail($sformatf("unknown test %s", test));

@@ -140,6 +140,11 @@ module ck_link_tb_source
         stall_run = 0;
       end
 
+      // A load adds the partner's occupancy before the credits of the same cycle apply. Only a
+      // packet granted and not started is counted before it.
+      if (tx_load && verbose) $display("[side %0d] tx_load %p", SIDE, tx_load_count);
+      if (tx_load) foreach (owed[v]) owed[v] += 32'(tx_load_count[v]);
+
       for (int unsigned v = 0; v < NUM_VCS; v++) begin
         if (tx_credit[v] != '0) begin
           if (32'(tx_credit[v]) > owed[v]) begin
@@ -168,13 +173,8 @@ module ck_link_tb_source
 
       // Counts are rebuilt after the grant above, so a packet granted and not started stays owed.
       if (tx_restart && verbose) $display("[side %0d] tx_restart", SIDE);
-      if (tx_load && verbose) $display("[side %0d] tx_load %p", SIDE, tx_load_count);
       if (tx_restart) begin
         foreach (owed[v]) owed[v] = 0;
-        if (have_packet && !started) owed[flits[0].vc]++;
-      end
-      if (tx_load) begin
-        foreach (owed[v]) owed[v] = 32'(tx_load_count[v]);
         if (have_packet && !started) owed[flits[0].vc]++;
       end
 

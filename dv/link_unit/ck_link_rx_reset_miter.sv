@@ -18,6 +18,10 @@ module ck_link_rx_reset_miter
   ck_rx_sync_t       gate_sync;
   ck_rx_info_t       gold_info;
   ck_rx_info_t       gate_info;
+  logic              gold_region_valid;
+  logic              gate_region_valid;
+  ck_credit_cnt_t    gold_region_credit;
+  ck_credit_cnt_t    gate_region_credit;
   ck_seq_t           gold_expected;
   ck_seq_t           gate_expected;
   logic              gold_nak_request;
@@ -43,6 +47,8 @@ module ck_link_rx_reset_miter
       .phy_valid      (phy_valid),
       .phy_word       (phy_word),
       .sync           (gold_sync),
+      .region_valid   (gold_region_valid),
+      .region_credit  (gold_region_credit),
       .info           (gold_info),
       .expected       (gold_expected),
       .nak_request    (gold_nak_request),
@@ -66,6 +72,8 @@ module ck_link_rx_reset_miter
       .phy_valid      (phy_valid),
       .phy_word       (phy_word),
       .sync           (gate_sync),
+      .region_valid   (gate_region_valid),
+      .region_credit  (gate_region_credit),
       .info           (gate_info),
       .expected       (gate_expected),
       .nak_request    (gate_nak_request),
@@ -158,7 +166,6 @@ module ck_link_rx_reset_miter
     assert (u_gold.seq_valid_q == u_gate.seq_valid_q);
     assert (u_gold.ack_q == u_gate.ack_q);
     assert (u_gold.nak_seq_q == u_gate.nak_seq_q);
-    assert (u_gold.credit_q == u_gate.credit_q);
     assert (u_gold.ctl_q == u_gate.ctl_q);
     assert (u_gold.evt_crc_error == u_gate.evt_crc_error);
     assert (u_gold.evt_seq_error == u_gate.evt_seq_error);
@@ -169,6 +176,8 @@ module ck_link_rx_reset_miter
   always_comb begin
     assert (gold_sync == gate_sync);
     assert (gold_info == gate_info);
+    assert (gold_region_valid == gate_region_valid);
+    assert (gold_region_credit == gate_region_credit);
     assert (gold_expected == gate_expected);
     assert (gold_ack_request == gate_ack_request);
     assert (gold_rx_valid == gate_rx_valid);

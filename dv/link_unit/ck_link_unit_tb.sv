@@ -121,6 +121,10 @@ module ck_link_unit_tb;
         src_active[side] = 1'b0;
         for (int vc = 0; vc < NUM_VCS; vc++) outstanding[side][vc] = 0;
       end else begin
+        // A load adds the partner's occupancy before the credits of the same cycle apply.
+        if (tx_load[side])
+          for (int vc = 0; vc < NUM_VCS; vc++) outstanding[side][vc] += tx_load_count[side][vc];
+
         // credits back
         for (int vc = 0; vc < NUM_VCS; vc++) begin
           if (tx_credit[side][vc] > outstanding[side][vc]) begin
@@ -136,8 +140,6 @@ module ck_link_unit_tb;
           if (tx_valid[side] && tx_flit[side].head && !tx_ready[side])
             outstanding[side][tx_flit[side].vc] = 1;
         end
-        if (tx_load[side])
-          for (int vc = 0; vc < NUM_VCS; vc++) outstanding[side][vc] += tx_load_count[side][vc];
 
         if (tx_valid[side] && tx_ready[side]) begin
           if (flit_left[side] == 0) src_active[side] = 1'b0;

@@ -24,6 +24,7 @@ const
 
   -- Rules the model settled. STRICT_LOSS only tightens the checker.
   KEEPALIVE:        true;   -- B repeats its carrier while the channel back is empty
+  EARLY_CREDITS:    true;   -- an up B with no NAK to send puts a freed credit in a carrier at once
   ACK_ON_MARKER:    true;   -- a replay marker makes B send a carrier
   LOAD_SEEN_ONLY:   true;   -- a fresh end loads credits only from a word with seen set
   SURVIVOR_RELOAD:  true;   -- the surviving end takes the counter of the fresh partner
@@ -615,9 +616,21 @@ end;
 rule "B frees packet"
   occ > 0
 ==>
+var w: word_t;
 begin
   occ := occ - 1;
   freed := (freed + 1) % CNT_MOD;
+  -- Without room the link is busy and the change waits for "B sends carrier".
+  if EARLY_CREDITS & link[1].state = L_UP & !nak_due & room(1) then
+    undefine w;
+    w.kind := W_CARRIER;
+    w.seq := expect;
+    w.cnt := freed;
+    push(1, w);
+    sent_ack := expect;
+    sent_cnt := freed;
+    ack_due := false;
+  end;
 end;
 
 rule "B receives"

@@ -75,10 +75,12 @@ module ck_link
   logic           restart_q;
   logic           enter_up_q;
   logic           carrier_request;
-  logic           region_base_q;
-  logic           region_block_q;
+  logic           region_base;
+  logic           region_block;
   ck_rx_sync_t    sync;
   ck_rx_info_t    info;
+  logic           region_valid;
+  ck_credit_cnt_t region_credit;
   ck_seq_t        expected;
   logic           nak_request;
   logic           nak_sent;
@@ -103,6 +105,8 @@ module ck_link
       .phy_valid      (phy_rx.valid),
       .phy_word       (phy_rx.word),
       .sync           (sync),
+      .region_valid   (region_valid),
+      .region_credit  (region_credit),
       .info           (info),
       .expected       (expected),
       .nak_request    (nak_request),
@@ -135,8 +139,8 @@ module ck_link
       .restart_q      (restart_q),
       .enter_up_q     (enter_up_q),
       .carrier_request(carrier_request),
-      .region_base_q  (region_base_q),
-      .region_block_q (region_block_q),
+      .region_base    (region_base),
+      .region_block   (region_block),
       .load_q         (tx_load),
       .load_count_q   (tx_load_count)
   );
@@ -152,10 +156,10 @@ module ck_link
       .free_valid  (rx_free_valid),
       .free_vc     (rx_free_vc),
       .local_count (local_count),
-      .region_valid(info.region_valid),
-      .region_count(info.credit),
-      .region_base (region_base_q),
-      .region_block(region_block_q),
+      .region_valid(region_valid),
+      .region_count(region_credit),
+      .region_base (region_base),
+      .region_block(region_block),
       .tx_credit   (tx_credit)
   );
 
@@ -208,6 +212,7 @@ module ck_link
       .nak_request    (nak_request),
       .nak_sent       (nak_sent),
       .ack_request    (ack_request),
+      .credit_free    (rx_free_valid),
       .credit_count   (local_count),
       .occupancy      (rx_occupancy),
       .tx_valid       (tx_valid),

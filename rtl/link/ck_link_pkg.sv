@@ -180,7 +180,6 @@ package ck_link_pkg;
   typedef struct packed {
     logic           region_valid;  // good word with a link region
     ck_seq_t        ack;
-    ck_credit_cnt_t credit;
     logic           nak_valid;     // good NAK word
     ck_seq_t        nak_seq;
     logic           ctl_valid;     // good link-control word

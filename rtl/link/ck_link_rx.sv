@@ -16,6 +16,8 @@ module ck_link_rx
     input  ck_phy_word_t phy_word,
     // CHECKED WORD
     output ck_rx_sync_t  sync,            // word decided this cycle
+    output logic         region_valid,    // its link region, for the credits
+    output ck_credit_cnt_t region_credit,
     output ck_rx_info_t  info,            // link region and NAK, one cycle later
     // TRANSMITTER
     output ck_seq_t      expected,        // ACK to send
@@ -259,7 +261,6 @@ module ck_link_rx
   logic           seq_valid_q;
   ck_seq_t        ack_q;
   ck_seq_t        nak_seq_q;
-  ck_credit_cnt_t credit_q;
   ck_ctl_e        ctl_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,7 +270,7 @@ module ck_link_rx
       ctl_valid_q    <= 1'b0;
       seq_valid_q    <= 1'b0;
     end else begin
-      region_valid_q <= word_ctl || (accept && is_header);
+      region_valid_q <= region_valid;
       nak_valid_q    <= word_ctl && ctl_word.ctl == CTL_NAK;
       ctl_valid_q    <= word_ctl;
       seq_valid_q    <= word_seq;
@@ -278,7 +279,6 @@ module ck_link_rx
 
   always_ff @(posedge clk) begin
     ack_q     <= ctl_word.link.ack;
-    credit_q  <= ctl_word.link.credit;
     nak_seq_q <= ctl_word.arg;
     ctl_q     <= ctl_word.ctl;
   end
@@ -286,7 +286,6 @@ module ck_link_rx
   always_comb begin
     info.region_valid = region_valid_q;
     info.ack          = ack_q;
-    info.credit       = credit_q;
     info.nak_valid    = nak_valid_q;
     info.nak_seq      = nak_seq_q;
     info.ctl_valid    = ctl_valid_q;
@@ -301,6 +300,9 @@ module ck_link_rx
     sync.echo         = ctl_word.arg[TRAIN_ECHO_BIT];
     sync.occupancy    = ctl_word.occupancy;
   end
+
+  assign region_valid  = word_ctl || (accept && is_header);
+  assign region_credit = ctl_word.link.credit;
 
   assign idle = !in_packet && !filling && !waiting && !nak_request;
 

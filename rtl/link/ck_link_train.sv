@@ -23,9 +23,9 @@ module ck_link_train
     output logic           restart_q,        // one cycle later
     output logic           enter_up_q,       // first cycle in UP
     output logic           carrier_request,
-    // CREDIT BASELINE, aligned with the receiver info
-    output logic           region_base_q,    // take the counters as the new baseline
-    output logic           region_block_q,   // ignore the counters
+    // CREDIT BASELINE, for the word decided this cycle
+    output logic           region_base,      // take the counters as the new baseline
+    output logic           region_block,     // ignore the counters
     output logic           load_q,
     output ck_occupancy_t  load_count_q
 );
@@ -171,8 +171,6 @@ module ck_link_train
       restart_q       <= 1'b0;
       restart_hold    <= 1'b0;
       load_q          <= 1'b0;
-      region_base_q   <= 1'b0;
-      region_block_q  <= 1'b0;
       carrier_request <= 1'b0;
     end else begin
       if (partner_reset) partner_fresh <= 1'b1;
@@ -186,8 +184,6 @@ module ck_link_train
       load_q       <= restart_hold;
       if (load_word) loaded <= 1'b1;
 
-      region_base_q   <= load_word || partner_reset;
-      region_block_q  <= fresh && !loaded && !load_word;
       carrier_request <= enter_up_q || (state == LINK_UP && word_seen);
     end
   end
@@ -195,6 +191,9 @@ module ck_link_train
   always_ff @(posedge clk) begin
     if (load_word) load_count_q <= word.occupancy;
   end
+
+  assign region_base  = load_word || partner_reset;
+  assign region_block = fresh && !loaded && !load_word;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -38,6 +38,7 @@ module ck_link_tx
     output logic           nak_sent,
     input  logic           ack_request,
     // STAMPS
+    input  logic           credit_free,      // credit_count rises at the next edge
     input  ck_credit_cnt_t credit_count,
     input  ck_occupancy_t  occupancy,
     // ROUTER
@@ -127,6 +128,17 @@ module ck_link_tx
   assign due = !stamp_now && (ack_value != sent_ack || credit_count != sent_credit || carrier_flag);
   assign force_carrier = due && due_age >= CARRIER_AGE_W'(CARRIER_FORCE);
 
+  // EARLY CREDITS
+  // A credit change leaves in a CARRIER in the first cycle with no other word, without waiting
+  // for a header. A free seen now is counted at the next edge, when the CARRIER is built, so the
+  // counter flop does not delay it. ACK-only changes keep the deadline, because a packet moves
+  // the ACK in each of its cycles. The entry handshake keeps its own rules.
+  logic credit_owed;
+  logic early_carrier;
+
+  assign credit_owed   = credit_free || (credit_count != sent_credit && !stamp_now);
+  assign early_carrier = credit_owed && !hold;
+
   // SCHEDULE
   // The slot chosen in one cycle is built and registered into phy_tx in the next.
   logic     urgent;
@@ -177,6 +189,8 @@ module ck_link_tx
       slot_next = SLOT_REPLAY;
     end else if (accept) begin
       slot_next = SLOT_NEW;
+    end else if (early_carrier) begin
+      slot_next = SLOT_CTRL;
     end
   end
 
