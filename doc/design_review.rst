@@ -4,9 +4,11 @@ Design review
 The architecture plan was reviewed before any design work by reviewers who took no part in it
 and had only the requirements and the plan. They worked concrete cases through the plan and
 reported the faults they could show. A second reading of the plan later added five rows, and a
-review of the specification's rendezvous, carrier and low-power rules added five more. The last
-three rows came later, from the receive connection reset rule, a bench whose result depended on
-its build, and the reset sequence of the benches.
+review of the specification's rendezvous, carrier and low-power rules added five more. Three rows
+came later, from the receive connection reset rule, a bench whose result depended on its build,
+and the reset sequence of the benches. The last four rows are from a review of the plan's
+revision for torus throughput, which weighed early credits, a flit-counted pool and two allocator
+changes.
 
 Every fix below is part of the design. The last column names the tests or runs that cover the
 case and pass, or says that none passes and why. Tests are those of the test lists, and
@@ -181,3 +183,32 @@ case and pass, or says that none passes and why. Tests are those of the test lis
        entry.
      - The tests of every bench, and ``csr_first_cycle``, ``top_first_cycle_regs``,
        ``top_first_cycle`` and ``eject_unit_first_cycle``.
+   * - A shared pool counted in flits cannot be rebuilt after a partner reset. TRAIN words carry
+       occupancy in packets per VC, so a survivor holding two pool packets reports the same count
+       for 9-flit and 1-flit packets, and the restarted partner overbooks the buffer by up to 16
+       flits or loses 16 flits for good. With 1-flit packets one VC can hold 85 packets, past the
+       5-bit occupancy field.
+     - serious
+     - The flit-counted pool is not built (next row).
+     - No test, because the mechanism does not exist.
+   * - A shared pool counted in flits contradicts the per-VC packet credits of the requirements.
+     - serious
+     - Dropped. Credits stay per-VC packet credits.
+     - No test needed.
+   * - Early credits as first written removed the 256-cycle keepalive, so an idle link with
+       ``PWR_IDLE`` at zero would send nothing for 1,024 cycles, its partner would take that for
+       loss of sync and retrain about every 1,100 cycles, and a lost last CARRIER would strand its
+       credits until then.
+     - serious
+     - The keepalive stays. The early rule only moves a pending credit change earlier while the
+       link is up, and low-power entry is unchanged.
+     - ``link_idle_keepalive`` (6,000 idle cycles with ``PWR_IDLE`` at zero, longest silence 271
+       cycles, no retrain, no bad word). ``make model`` with early credits finds no error, and
+       finds a deadlock when the keepalive is also taken out.
+   * - Early ACK carriers flood the reverse link at light load. Each ACK change of a packet's nine
+       words finds the transmitter idle and draws its own CARRIER, where one at the deadline
+       carried them all, which raises lightly loaded power.
+     - minor
+     - Only credit changes leave early. ACK-only changes keep the 13-cycle deadline.
+     - ``link_light_load``: 1.98 control words per 9-flit packet with early credits, the same
+       1.98 with the bench run on the design without them.

@@ -733,6 +733,13 @@ good word that shows the partner not fresh, or after 1,024 cycles without any wo
   counters as its baseline, then applies only later differences. Occupancy alone is not enough,
   because the surviving buffer keeps draining during training.
 
+``partner_fresh`` in ``LINK_STATUS`` is set by the fresh TRAIN word that the surviving side acts
+on, and cleared by the first good word that shows the partner not fresh (a TRAIN word without
+``fresh`` or any other good word) or by 1,024 cycles without any word while the link is enabled.
+A word on ``phy_rx`` in cycle ``r`` changes it from cycle ``r + 3``. It reads zero after the
+node's own reset and keeps its value while the link is disabled. It is the ``echo`` bit of the
+TRAIN words.
+
 Protocol model
 ~~~~~~~~~~~~~~
 
@@ -750,6 +757,13 @@ training on any good word other than TRAIN, and a REPLAY marker when the replay 
 The carrier deadline of Credits only decides when a CARRIER is sent, which the model leaves free,
 so the model did not change. Its three runs were repeated with the deadline in the design and
 found no error, with the same state counts.
+
+Early credits are in the model as a free at the receiving end that puts the new counter in a
+CARRIER at once when that end is up, has no NAK to send and has room on the channel back. The
+three runs found no error with it (1,181,927, 4,602,145 and 958,290 states). With the keepalive
+also taken out, as an early draft of the rule had it, the run with one bad or lost word ends in a
+deadlock after 41,734 states, because a lost last CARRIER strands its credit. The keepalive
+therefore stays.
 
 A second model (``lowpower.m``, also run by ``make model``) covers the handshake of Power: two
 ends with data in both directions, the entry words with their request numbers, the PHY of each
@@ -1490,7 +1504,9 @@ Wake error
 
 A wake error is a PHY that does not reach low power within 256 cycles of ``lp_req`` rising, or a
 link that is not up again within 4,096 cycles of ``lp_req`` falling. The link reports it once per
-wake with a one-cycle ``pwr.wake_error`` pulse and goes on training. ``ck_pwr`` passes it on as the
+wake with a one-cycle ``pwr.wake_error`` pulse and goes on training. The 4,096 cycles run from
+the fall of ``lp_req`` that ends low power. Wake probes in the training that follows neither
+restart them nor count as wake errors, whether or not ``lp_ack`` rises during a probe. ``ck_pwr`` passes it on as the
 port's ``wake_error`` event, which is counted and raises the interrupt.
 
 Clock enables and SRAM sleep

@@ -132,7 +132,6 @@ module ck_link_rx_reset_miter
       assume (u_gold.seq_valid_q == u_gate.seq_valid_q);
       assume (u_gold.ack_q == u_gate.ack_q);
       assume (u_gold.nak_seq_q == u_gate.nak_seq_q);
-      assume (u_gold.credit_q == u_gate.credit_q);
       assume (u_gold.ctl_q == u_gate.ctl_q);
       assume (u_gold.evt_crc_error == u_gate.evt_crc_error);
       assume (u_gold.evt_seq_error == u_gate.evt_seq_error);
