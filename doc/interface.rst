@@ -603,13 +603,24 @@ counter applies the difference from the last value it accepted. At most ten pack
 are outstanding, so the difference never wraps.
 
 Every header and every link-control word carries the current ACK and credit counters, so a
-change of either rides in the next one that leaves. A CARRIER is sent only when a change would
-otherwise miss its deadline, and it then leaves in the deadline's cycle. With the link up, the ACK
-of a word that arrives on ``phy_rx`` in cycle ``r`` leaves on ``phy_tx`` by cycle ``r + 18``, and
-a packet freed in cycle ``f`` (``rx_free_valid``) is credited on ``phy_tx`` by cycle ``f + 16``.
-A CARRIER is also due, with the same 14-cycle wait, when the link enters UP, after it receives a
-good REPLAY, and after 256 cycles in which it has sent nothing, so a carrier lost on the wire
-delays credits but never strands them.
+change of either rides in the next one that leaves. With the link up, the ACK of a word that
+arrives on ``phy_rx`` in cycle ``r`` leaves on ``phy_tx`` by cycle ``r + 18``, and a packet freed
+in cycle ``f`` (``rx_free_valid``) is credited on ``phy_tx`` by cycle ``f + 16``.
+
+Early credits. A credit change does not wait for a header when the transmitter has nothing else
+to send. While the link is up and outside the entry handshake of Power, ``phy_tx`` carries a word
+in every cycle from ``f + 2`` until a header or link-control word with the new counter has been
+sent, and a CARRIER fills each cycle that would otherwise be empty. A freed packet on an idle link
+is therefore credited on ``phy_tx`` in cycle ``f + 2``. A change of the ACK alone does not send a
+CARRIER early, because a packet moves the ACK in each of its cycles and would draw one CARRIER per
+word at light load.
+
+A CARRIER is sent for an ACK change only when it would otherwise miss its deadline, and it then
+leaves in the deadline's cycle. A CARRIER is also due, with the same 14-cycle wait, when the link
+enters UP, after it receives a good REPLAY, and after 256 cycles in which it has sent nothing, so a
+carrier lost on the wire delays credits but never strands them. The 256-cycle keepalive also holds
+while the link is idle with low power disabled, so the partner never reaches its 1,024-cycle
+silence limit.
 
 Carrier deadline. The wait is set by the ACK loop of the replay buffer. A transmitter at full rate
 takes one word a cycle and holds at most 64 unacknowledged words, so the word taken in cycle
@@ -647,15 +658,15 @@ cycles the loop is:
 So ``w`` may be at most 14 cycles, and a CARRIER is chosen when the oldest unsent change has
 waited 13 cycles. The credit loop is looser. For a maximum packet whose header the router offers
 to the link in cycle ``t`` and which the partner's router passes straight on, the partner frees it
-at ``t + 36`` at the earliest, and the credit reaches ``tx_credit`` at ``t + 62 + w``. The next
-allocation can use it about three cycles later, and ten credits of one VC cover 90 cycles of
-maximum packets, so ``w`` up to about 25 keeps one VC at full rate. With both directions at full
-rate and maximum packets a header leaves every 9 cycles, every change rides in a header, and no
-CARRIER is sent.
+at ``t + 36`` at the earliest, and the credit reaches ``tx_credit`` at ``t + 61 + w``, where ``w``
+is zero when the partner's transmitter has a free cycle. The next allocation can use it about
+three cycles later, and ten credits of one VC cover 90 cycles of maximum packets, so ``w`` up to
+about 25 keeps one VC at full rate. With both directions at full rate and maximum packets a header
+leaves every 9 cycles, every change rides in a header, and no CARRIER is sent.
 
 Latency. A flit the router offers in cycle ``t`` is on ``phy_tx`` in cycle ``t + 2`` when the
 link is up and nothing else is due. A word on ``phy_rx`` in cycle ``r`` reaches the router's
-input in cycle ``r + 3``.
+input in cycle ``r + 3``, and the credits it carries are on ``tx_credit`` in cycle ``r + 3``.
 
 Bring-up
 ~~~~~~~~
@@ -671,6 +682,12 @@ partner's reset and has not yet seen a word from it that was not fresh. A link l
 when it has received 16 good TRAIN words in a row and either a TRAIN word with ``seen`` set or any
 good word other than TRAIN. A fresh link must also have loaded its credit counts (see Partner
 reset). Until it leaves training the link accepts no flit from the router.
+
+The state in ``LINK_STATUS`` shows up from the first cycle ``u`` after training. A word is chosen
+two cycles before it is on ``phy_tx``, so the last TRAIN word is on ``phy_tx`` by cycle ``u + 1``
+and the first word after training (a REPLAY marker, a CARRIER, a NAK or a flit) in cycle ``u + 2``
+or later. An APB read whose setup phase falls in the cycle of that first word, or later, therefore
+returns up unless the link has left up again.
 
 A TRAIN word carries ``fresh``, set while the sender has not completed a bring-up since its own
 reset, and, sampled in the same cycle, the occupancy of each VC of the input fed by this link and
@@ -716,6 +733,13 @@ good word that shows the partner not fresh, or after 1,024 cycles without any wo
   counters as its baseline, then applies only later differences. Occupancy alone is not enough,
   because the surviving buffer keeps draining during training.
 
+``partner_fresh`` in ``LINK_STATUS`` is set by the fresh TRAIN word that the surviving side acts
+on, and cleared by the first good word that shows the partner not fresh (a TRAIN word without
+``fresh`` or any other good word) or by 1,024 cycles without any word while the link is enabled.
+A word on ``phy_rx`` in cycle ``r`` changes it from cycle ``r + 3``. It reads zero after the
+node's own reset and keeps its value while the link is disabled. It is the ``echo`` bit of the
+TRAIN words.
+
 Protocol model
 ~~~~~~~~~~~~~~
 
@@ -733,6 +757,13 @@ training on any good word other than TRAIN, and a REPLAY marker when the replay 
 The carrier deadline of Credits only decides when a CARRIER is sent, which the model leaves free,
 so the model did not change. Its three runs were repeated with the deadline in the design and
 found no error, with the same state counts.
+
+Early credits are in the model as a free at the receiving end that puts the new counter in a
+CARRIER at once when that end is up, has no NAK to send and has room on the channel back. The
+three runs found no error with it (1,181,927, 4,602,145 and 958,290 states). With the keepalive
+also taken out, as an early draft of the rule had it, the run with one bad or lost word ends in a
+deadlock after 41,734 states, because a lost last CARRIER strands its credit. The keepalive
+therefore stays.
 
 A second model (``lowpower.m``, also run by ``make model``) covers the handshake of Power: two
 ends with data in both directions, the entry words with their request numbers, the PHY of each
@@ -1447,6 +1478,13 @@ again, and training also detects a partner that was reset while this side was as
 from demand to the first flit on ``phy_tx`` is therefore the PHY's wake delay plus one training,
 about 80 cycles with the 40-cycle round trip.
 
+The block supports a PHY wake delay of up to 1,000 cycles, counted from the cycle in which a
+PHY's ``lp_req`` falls to the first cycle in which it passes words again and its partner sees
+``lock``. The bound comes from the wake probe below. Both ends train while the later PHY wakes,
+and a wake that keeps ``lock`` low in training for 1,024 cycles is taken for a partner left in low
+power and probed, which starts the wake again. The remaining 24 cycles cover the partner's
+``wake_det`` and its own ``lp_req`` falling. The 4,096-cycle limit of Wake error is looser.
+
 Demand during the entry handshake. A requester that withdraws its request (see Entry handshake)
 stays up, and its first flit follows the LP_CANCEL. Demand that can no longer stop the entry costs
 two PHY entries before the wake. The worst case is demand at the responder in the cycle in which
@@ -1493,7 +1531,9 @@ Wake error
 
 A wake error is a PHY that does not reach low power within 256 cycles of ``lp_req`` rising, or a
 link that is not up again within 4,096 cycles of ``lp_req`` falling. The link reports it once per
-wake with a one-cycle ``pwr.wake_error`` pulse and goes on training. ``ck_pwr`` passes it on as the
+wake with a one-cycle ``pwr.wake_error`` pulse and goes on training. The 4,096 cycles run from
+the fall of ``lp_req`` that ends low power. Wake probes in the training that follows neither
+restart them nor count as wake errors, whether or not ``lp_ack`` rises during a probe. ``ck_pwr`` passes it on as the
 port's ``wake_error`` event, which is counted and raises the interrupt.
 
 Clock enables and SRAM sleep
