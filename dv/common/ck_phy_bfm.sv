@@ -42,6 +42,8 @@ module ck_phy_bfm
   int unsigned lock_low_serial[NUM_DIRS] = '{0, 0};
   corruption_t corruptions[NUM_DIRS][$];
   int unsigned drop_request[NUM_DIRS] = '{0, 0};  // valid words still to lose, lock kept high
+  int unsigned refuse_entries[NUM_DIRS] = '{0, 0};  // requests for low power still to ignore
+  int unsigned slow_wake[NUM_DIRS] = '{0, 0};  // length of the next wake of a side, zero for none
 
   // STATE
   lane_t line[NUM_DIRS][MAX_LATENCY];
@@ -51,11 +53,14 @@ module ck_phy_bfm
   int unsigned lock_low_served[NUM_DIRS];
   lp_state_e lp_state[NUM_DIRS];  // indexed by side, 0 is a and 1 is b
   int unsigned lp_count[NUM_DIRS];
+  bit refusing[NUM_DIRS];  // ignoring the lp_req now high
 
   // COUNTERS
   longint unsigned word_count[NUM_DIRS];  // valid words entering the cable
   longint unsigned error_count[NUM_DIRS];  // words with an injected error
   longint unsigned dropped_count[NUM_DIRS];  // words lost to low lock or low power
+  longint unsigned refused_count[NUM_DIRS];  // requests ignored by refuse_entries
+  longint unsigned slow_wakes[NUM_DIRS];  // wakes lengthened by slow_wake
 
   // TASKS
   // A latency change shifts the words in flight, so it is made only while the link is idle.
@@ -91,6 +96,16 @@ module ck_phy_bfm
 
   task automatic set_wake_delay(input int unsigned cycles);
     wake_delay = cycles;
+  endtask
+
+  // Faults of the power sideband. A side ignores its next requests for low power, so lp_ack never
+  // rises and the partner keeps its lock, or its next wake takes the given number of cycles.
+  task automatic refuse_low_power(input int unsigned side, input int unsigned requests);
+    refuse_entries[side] = requests;
+  endtask
+
+  task automatic stall_wake(input int unsigned side, input int unsigned cycles);
+    slow_wake[side] = cycles;
   endtask
 
   function automatic logic carrier_off(input int unsigned side);
@@ -177,6 +192,9 @@ module ck_phy_bfm
       for (int side = 0; side < NUM_DIRS; side++) begin
         lp_state[side] <= LP_ACTIVE;
         lp_count[side] <= 0;
+        refusing[side] = 0;
+        refused_count[side] = 0;
+        slow_wakes[side] = 0;
       end
     end else begin
       for (int side = 0; side < NUM_DIRS; side++) begin
@@ -184,7 +202,13 @@ module ck_phy_bfm
         tx = tx_of(side);
         case (lp_state[side])
           LP_ACTIVE: begin
-            if (tx.lp_req) begin
+            if (refusing[side]) begin
+              if (!tx.lp_req) refusing[side] = 0;
+            end else if (tx.lp_req && refuse_entries[side] != 0) begin
+              refuse_entries[side]--;
+              refused_count[side]++;
+              refusing[side] = 1;
+            end else if (tx.lp_req) begin
               lp_state[side] <= LP_ENTERING;
               lp_count[side] <= LP_ENTRY_CYCLES;
             end
@@ -197,7 +221,9 @@ module ck_phy_bfm
           LP_LOW: begin
             if (!tx.lp_req) begin
               lp_state[side] <= LP_WAKING;
-              lp_count[side] <= wake_delay;
+              lp_count[side] <= slow_wake[side] != 0 ? slow_wake[side] : wake_delay;
+              if (slow_wake[side] != 0) slow_wakes[side]++;
+              slow_wake[side] = 0;
             end
           end
           default: begin

@@ -18,8 +18,7 @@
   localparam int unsigned SETTLE_CYCLES = 1500;  // longer than every replay and NAK timer
   localparam int unsigned ACCESS_SPACING = 500;  // cycles between checked accesses of a node
   localparam int unsigned QUEUE_DEPTH = 8;  // commands per command queue
-  // Both PHYs wake together, and a link in training whose lock has been low for 1,024 cycles
-  // probes its partner, so a wake delay above this is no longer a plain wake.
+  // The specification's longest PHY wake delay
   localparam int unsigned LONGEST_WAKE = 1000;
 
   // SETTINGS
@@ -275,8 +274,9 @@
       fail($sformatf("node %0d LINK_STATUS read after a replay took %0t", n,
                      $time - start_time));
     end
+    // The setup phase falls in the cycle of the first word after training, so the link reads up.
     state = status[3*l+:2];
-    if (state != 2'(LINK_UP) && !(recovery && state == 2'(LINK_TRAINING))) begin
+    if (state != 2'(LINK_UP)) begin
       fail($sformatf("node %0d link %0d shows state %0d in the cycle after its %s", n, l, state,
                      recovery ? "recovery" : "replay"));
     end
@@ -559,7 +559,739 @@
       wake_round(round % 2);
     end
     end_link_test(1);
+    // Every rise of lp_req is an entry, so no wake was taken for a partner left asleep and probed
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) begin
+        logic [31:0] entries;
+        apb_read(n, REG_PWR_CNT + 16'(16 * l + 4 * PWR_CNT_ENTRY), entries);
+        if (lp_rises[n][l] != entries)
+          fail($sformatf("node %0d link %0d raised lp_req %0d times for %0d entries", n, l,
+                         lp_rises[n][l], entries));
+      end
+    end
     if (wake_hits.sum() == 0) fail("no word after a wake was hit");
     if (recoveries.sum() == 0) fail("no link recovered from a wake");
     if (!backpressure && command_checks == 0) fail("no command was checked after a wake");
+  endtask
+
+  // LINK AND POWER FAULTS
+  localparam int unsigned IRQ_PARTNER_RESET = 0;
+  localparam int unsigned LINK_STATUS_FRESH = 2;  // bit of each link's field
+  localparam int unsigned WAKE_ENTRY_LIMIT = 256;  // lp_req high without lp_ack
+  localparam int unsigned WAKE_UP_LIMIT = 4096;  // lp_req low without the link up
+  localparam int unsigned WAKE_ERROR_SLACK = 4;  // cycles from a limit to lp_req or the event
+
+  int unsigned slow_wake_cycles;
+  int unsigned offset_step;
+  int unsigned credit_rounds;
+  int unsigned quiet_cycles;
+
+  initial begin
+    if (!$value$plusargs("slow_wake=%d", slow_wake_cycles)) slow_wake_cycles = 5000;
+    if (!$value$plusargs("offset_step=%d", offset_step)) offset_step = 6;
+    if (!$value$plusargs("credit_rounds=%d", credit_rounds)) credit_rounds = 9;
+    if (!$value$plusargs("quiet_cycles=%d", quiet_cycles)) quiet_cycles = 6000;
+  end
+
+  // Cycles in which lp_req of each link last rose and fell
+  longint unsigned lp_rise_cycle[NUM_NODES][2];
+  longint unsigned lp_fall_cycle[NUM_NODES][2];
+  logic [NUM_NODES-1:0][1:0] lp_req_seen;
+
+  always @(posedge clk) begin
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) begin
+        logic now;
+        now = node_rst_n[n] && phy_tx[n][l].lp_req === 1'b1;
+        if (now && !lp_req_seen[n][l]) lp_rise_cycle[n][l] = cycle;
+        if (!now && lp_req_seen[n][l]) lp_fall_cycle[n][l] = cycle;
+        lp_req_seen[n][l] <= now;
+      end
+    end
+  end
+
+  task automatic read_pwr_counter(input int n, input int p, input int c, output logic [31:0] value);
+    apb_read(n, REG_PWR_CNT + 16'(16 * p + 4 * c), value);
+  endtask
+
+  task automatic read_irq_status(input int n, output logic [31:0] value);
+    apb_read(n, REG_IRQ_STATUS, value);
+  endtask
+
+  // Clears every interrupt status bit and enables the given ones on both nodes.
+  task automatic irq_start(input logic [31:0] enable);
+    for (int n = 0; n < NUM_NODES; n++) begin
+      apb_write(n, REG_IRQ_STATUS, IRQ_ALL);
+      apb_write(n, IRQ_ENABLE_OFFSET, enable);
+    end
+  endtask
+
+  // The given bits of node n's IRQ_STATUS must read as expected, and irq must follow them.
+  task automatic check_irq_bits(input int n, input logic [31:0] mask, input logic [31:0] expected,
+                                input string when);
+    logic [31:0] status;
+    logic [31:0] enable;
+    repeat (IRQ_SETTLE) @(posedge clk);
+    read_irq_status(n, status);
+    apb_read(n, IRQ_ENABLE_OFFSET, enable);
+    if ((status & mask) != (expected & mask))
+      fail($sformatf("node %0d %s: IRQ_STATUS %h, expected %h in bits %h", n, when, status,
+                     expected, mask));
+    if (irq[n] !== |(status & enable))
+      fail($sformatf("node %0d %s: irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", n, when, irq[n],
+                     status, enable));
+  endtask
+
+  // Wake errors counted on the links of both nodes, against those expected. Entry -1 takes zero
+  // or one, where the specification leaves the count open.
+  task automatic check_wake_errors(input int expected[NUM_NODES][2]);
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) begin
+        logic [31:0] value;
+        read_pwr_counter(n, l, PWR_CNT_WAKE_ERROR, value);
+        $display("node %0d link %0d: wake_error %0d", n, l, value);
+        if (expected[n][l] >= 0 ? value != 32'(expected[n][l]) : value > 1)
+          fail($sformatf("node %0d link %0d counted %0d wake errors, expected %0d", n, l, value,
+                         expected[n][l]));
+      end
+      for (int p = PORT_H0; p <= PORT_H1; p++) begin
+        logic [31:0] value;
+        read_pwr_counter(n, p, PWR_CNT_WAKE_ERROR, value);
+        if (value != 0) fail($sformatf("node %0d host port %0d counted a wake error", n, p));
+      end
+    end
+  endtask
+
+  // No word lost and no partner reset on any link since the counters were read into link_base.
+  task automatic check_nothing_lost();
+    read_link_counters(link_now);
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) begin
+        if (link_delta(n, l, LINK_CNT_LOST_WORD) != 0 ||
+            link_delta(n, l, LINK_CNT_LOST_PACKET) != 0 ||
+            link_delta(n, l, LINK_CNT_PARTNER_RESET) != 0)
+          fail($sformatf("node %0d link %0d lost words or packets or saw a partner reset", n, l));
+      end
+    end
+  endtask
+
+  task automatic wait_lp_req(input int n, input int l, input bit level,
+                             input longint unsigned limit, output bit seen);
+    longint unsigned start;
+    start = cycle;
+    while ((phy_tx[n][l].lp_req === 1'b1) != level && cycle - start < limit) @(posedge clk);
+    seen = (phy_tx[n][l].lp_req === 1'b1) == level;
+  endtask
+
+  // WAKE ERROR: NO LOW POWER
+  // The PHY of node 0 X+ ignores its first request for low power. The link must drop lp_req 256
+  // cycles after raising it, count one wake error, set its interrupt bit and train again, and the
+  // next entry, which the PHY serves, must reach low power everywhere.
+  task automatic test_wake_error_entry();
+    bit reached;
+    bit seen;
+    int expected[NUM_NODES][2];
+    irq_start(32'(1) << IRQ_WAKE_ERROR);
+    read_link_counters(link_base);
+    fork
+      traffic(0, num_messages, 0);
+      traffic(1, num_messages, 0);
+    join
+    wait_finished(150000);
+
+    u_phy_plus.refuse_low_power(0, 1);
+    write_pwr_idle(pwr_idle);
+    wait_lp_req(0, PORT_XP, 1, 40000, seen);
+    repeat (2) @(posedge clk);
+    if (!seen || u_phy_plus.refused_count[0] != 1) begin
+      fail("node 0 link 0 never asked its PHY for low power");
+      return;
+    end
+    $display("[%0d] node 0 link 0 raised lp_req, its PHY stays on", cycle);
+    wait_lp_req(0, PORT_XP, 0, WAKE_ENTRY_LIMIT + 100, seen);
+    if (!seen) begin
+      fail("node 0 link 0 holds lp_req without lp_ack");
+      return;
+    end
+    $display("node 0 link 0 dropped lp_req %0d cycles after raising it (limit %0d)",
+             lp_fall_cycle[0][0] - lp_rise_cycle[0][0], WAKE_ENTRY_LIMIT);
+    if (lp_fall_cycle[0][0] - lp_rise_cycle[0][0] < WAKE_ENTRY_LIMIT ||
+        lp_fall_cycle[0][0] - lp_rise_cycle[0][0] > WAKE_ENTRY_LIMIT + WAKE_ERROR_SLACK)
+      fail($sformatf("node 0 link 0 dropped lp_req %0d cycles after raising it",
+                     lp_fall_cycle[0][0] - lp_rise_cycle[0][0]));
+    check_irq_bits(0, 32'(1) << IRQ_WAKE_ERROR, 32'(1) << IRQ_WAKE_ERROR, "wake error");
+    check_irq_bits(1, 32'(1) << IRQ_WAKE_ERROR, 0, "partner of a wake error");
+
+    // Recovery: the link trains, and the next entry reaches low power
+    wait_all_low(40000, reached);
+    if (reached) check_sleeping_links();
+    expected = '{'{1, 0}, '{0, 0}};
+    check_wake_errors(expected);
+    check_nothing_lost();
+    apb_write(0, REG_IRQ_STATUS, 32'(1) << IRQ_WAKE_ERROR);
+    check_irq_bits(0, IRQ_ALL, 0, "wake error cleared");
+
+    for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 256));
+    wait_finished(20000);
+    check_wake_errors(expected);
+  endtask
+
+  // WAKE ERROR: SLOW WAKE
+  // Every port sleeps, then the PHY of node 0 X+ takes slow_wake cycles for one wake. The link
+  // must count one wake error 4,096 cycles after lp_req fell, keep training and carry the message
+  // that woke it once the PHY is back.
+  task automatic test_wake_error_slow();
+    bit reached;
+    bit seen;
+    longint unsigned fell;
+    logic [31:0] status;
+    int expected[NUM_NODES][2];
+    ck_ref_msg m;
+    irq_start(32'(1) << IRQ_WAKE_ERROR);
+    read_link_counters(link_base);
+    write_pwr_idle(pwr_idle);
+    fork
+      traffic(0, num_messages, 0);
+      traffic(1, num_messages, 0);
+    join
+    wait_finished(150000);
+    wait_all_low(40000, reached);
+    if (!reached) return;
+    check_sleeping_links();
+
+    u_phy_plus.stall_wake(0, slow_wake_cycles);
+    m = send(0, 0, 256);
+    wait_lp_req(0, PORT_XP, 0, 2000, seen);
+    if (!seen) begin
+      fail("node 0 link 0 did not wake on demand");
+      return;
+    end
+    fell = lp_fall_cycle[0][0];
+    $display("[%0d] node 0 link 0 wakes, its PHY takes %0d cycles", cycle, slow_wake_cycles);
+    while (cycle < fell + WAKE_UP_LIMIT - 100) @(posedge clk);
+    read_irq_status(0, status);
+    if (status[IRQ_WAKE_ERROR]) fail("wake error reported before the wake limit");
+    while (cycle < fell + WAKE_UP_LIMIT + WAKE_ERROR_SLACK + 2) @(posedge clk);
+    check_irq_bits(0, 32'(1) << IRQ_WAKE_ERROR, 32'(1) << IRQ_WAKE_ERROR, "slow wake");
+    if (u_phy_plus.slow_wakes[0] != 1) fail("the PHY of node 0 link 0 never took the slow wake");
+
+    wait_finished(slow_wake_cycles + 20000);
+    if (m.first_header_cycle != 0)
+      $display("command to first flit through the slow wake %0d cycles",
+               m.first_header_cycle - m.accept_cycle);
+    // Node 1 link 1 was woken by the partner and saw no lock until the slow PHY was back. Whether
+    // its wake probes restart the 4,096 cycles is open, so it may count one wake error or none.
+    expected = '{'{1, 0}, '{0, -1}};
+    check_wake_errors(expected);
+    check_nothing_lost();
+    for (int n = 0; n < NUM_NODES; n++) begin
+      apb_read(n, REG_LINK_STATUS, status);
+      if (status[1:0] != 2'(LINK_UP) && status[1:0] != 2'(LINK_LOW_POWER))
+        fail($sformatf("node %0d link 0 in state %0d after the slow wake", n, status[1:0]));
+    end
+    wait_all_low(40000, reached);
+  endtask
+
+  // PARTNER RESET
+  // Node 1 is reset in the cycle in which it puts a header with payload on the X+ cable, while
+  // words node 0 sent on that cable in the last cycles are still unacknowledged. The counts of
+  // node 0 X+ follow from the words on the cable: every word node 0 sent that node 1 did not
+  // acknowledge before its reset, and the rest of a packet node 0 was sending, are lost words;
+  // the packet node 0 was sending and the one it was receiving are lost packets.
+  localparam int unsigned UNACKED_WINDOW = 8;  // cycles, far below the ACK loop
+
+  bit reset_watch;
+  bit snapshot_armed;
+  bit snapshot_taken;
+  longint unsigned last_new_word[NUM_WIRES];
+  int unsigned expected_lost_words;
+  int unsigned expected_lost_packets;
+  int unsigned unacked_words;
+  int unsigned cut_words;
+
+  // A sequenced word that is not a resent one
+  function automatic bit is_next_word(input int n, input int l, input ck_phy_word_t word);
+    logic [31:0] data_crc;
+    if (!monitors[n][l].synced) return 1;
+    data_crc = ck_ref_crc::data(word.data);
+    for (int k = 0; k < 2; k++) begin
+      if (ck_ref_crc::finish(data_crc, monitors[n][l].next_seq, ck_word_kind_e'(k)) == word.side)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Sampled between two edges, for the word that the next edge takes from phy_tx
+  always @(negedge clk) begin
+    if (reset_watch && model != null) begin
+      for (int w = 0; w < NUM_WIRES; w++) begin
+        int n;
+        int l;
+        n = wire_sender(w);
+        l = wire_link(w);
+        if (phy_tx[n][l].valid !== 1'b1 || !node_rst_n[n]) continue;
+        if (!is_control(phy_tx[n][l].word)) begin
+          if (is_next_word(n, l, phy_tx[n][l].word)) last_new_word[w] = cycle;
+        end else if (w == 0 && snapshot_armed && !snapshot_taken) begin
+          ck_ctl_word_t control;
+          control = ck_ctl_word_t'(phy_tx[n][l].word.data);
+          // Node 0 trains, so it sends nothing more of its old stream
+          if (control.ctl == CTL_TRAIN) begin
+            snapshot_taken = 1;
+            unacked_words = int'(8'(monitors[0][PORT_XP].next_seq - last_ack[1]));
+            cut_words = monitors[0][PORT_XP].in_packet ? monitors[0][PORT_XP].remaining : 0;
+            expected_lost_words = unacked_words + cut_words;
+            expected_lost_packets += monitors[0][PORT_XP].in_packet ? 1 : 0;
+            $display("[%0d] node 0 trains: %0d words unacknowledged, %0d words of an open packet",
+                     cycle, unacked_words, cut_words);
+          end
+        end
+      end
+    end
+  end
+
+  task automatic test_partner_reset();
+    logic [GEN_W-1:0] next_generation;
+    logic [31:0] status;
+    logic [31:0] link_irqs;
+    longint unsigned start;
+    bit triggered;
+    next_generation = generation + 1'b1;
+    link_irqs = (32'(1) << IRQ_PARTNER_RESET) | (32'(1) << IRQ_LOST_PACKET) |
+        (32'(1) << IRQ_LOST_WORD);
+    irq_start(link_irqs);
+    read_link_counters(link_base);
+    wire_watch = 1;
+    reset_watch = 1;
+    expected_lost_packets = 0;
+    fork
+      traffic(0, 100000, 0);
+      traffic(1, 100000, 0);
+      begin
+        repeat (3000) @(posedge clk);
+        sending_to[0][1] = 0;
+        while (commands_waiting(0) != 0) @(posedge clk);
+
+        // A header with payload leaves node 1 X- while node 0 X+ has just sent
+        start = cycle;
+        triggered = 0;
+        while (!triggered && cycle - start < 20000) begin
+          @(negedge clk);
+          if (phy_tx[1][PORT_XM].valid === 1'b1 && !is_control(phy_tx[1][PORT_XM].word) &&
+              !monitors[1][PORT_XM].in_packet && cycle - last_new_word[0] <= UNACKED_WINDOW) begin
+            ck_hdr_flit_t header;
+            header = ck_hdr_flit_t'(phy_tx[1][PORT_XM].word.data);
+            triggered = header.hdr.route.len != 0;
+          end
+        end
+        if (!triggered) begin
+          fail("no header with payload from node 1 while node 0 was sending");
+          pushing[0] = 0;
+          pushing[1] = 0;
+        end else begin
+          @(posedge clk);
+          model.reset_window = 1;
+          node_rst_n[1] <= 1'b0;
+          pushing[1] = 0;
+          model.node_reset(1);
+          u_node1.u_cmd.flush();
+          expected_lost_packets = 1;
+          snapshot_armed = 1;
+          $display("[%0d] node 1 reset with a packet open towards node 0", cycle);
+          repeat (30) @(posedge clk);
+          node_rst_n[1] <= 1'b1;
+          repeat (1500) @(posedge clk);
+          if (!snapshot_taken) fail("node 0 link 0 never trained after its partner was reset");
+
+          program_node(1, next_generation);
+          fork
+            wait_links_up(0);
+            wait_links_up(1);
+          join
+          repeat (200) @(posedge clk);
+          read_link_counters(link_now);
+          for (int l = 0; l < 2; l++) begin
+            int unsigned words;
+            int unsigned packets;
+            words = l == int'(PORT_XP) ? expected_lost_words : 0;
+            packets = l == int'(PORT_XP) ? expected_lost_packets : 0;
+            $display("node 0 link %0d: partner_reset %0d, lost_word %0d (expected %0d), lost_packet %0d (expected %0d)",
+                     l, link_delta(0, l, LINK_CNT_PARTNER_RESET), link_delta(0, l, LINK_CNT_LOST_WORD),
+                     words, link_delta(0, l, LINK_CNT_LOST_PACKET), packets);
+            if (link_delta(0, l, LINK_CNT_PARTNER_RESET) != 1)
+              fail($sformatf("node 0 link %0d counted %0d partner resets", l,
+                             link_delta(0, l, LINK_CNT_PARTNER_RESET)));
+            if (link_delta(0, l, LINK_CNT_LOST_WORD) != words)
+              fail($sformatf("node 0 link %0d counted %0d lost words, expected %0d", l,
+                             link_delta(0, l, LINK_CNT_LOST_WORD), words));
+            if (link_delta(0, l, LINK_CNT_LOST_PACKET) != packets)
+              fail($sformatf("node 0 link %0d counted %0d lost packets, expected %0d", l,
+                             link_delta(0, l, LINK_CNT_LOST_PACKET), packets));
+            // The reset node acts on no partner, and its counters start again at zero
+            if (link_now[1][l][LINK_CNT_PARTNER_RESET] != 0 || link_now[1][l][LINK_CNT_LOST_WORD] != 0 ||
+                link_now[1][l][LINK_CNT_LOST_PACKET] != 0)
+              fail($sformatf("node 1 link %0d counted a partner reset or losses after its own reset", l));
+          end
+          if (unacked_words == 0) fail("no word of node 0 was unacknowledged at the partner reset");
+          check_irq_bits(0, link_irqs, link_irqs, "partner reset");
+          apb_write(1, IRQ_ENABLE_OFFSET, link_irqs);
+          check_irq_bits(1, link_irqs, 0, "after its own reset");
+          apb_write(0, REG_IRQ_STATUS, link_irqs);
+          check_irq_bits(0, link_irqs, 0, "link bits cleared");
+
+          // Connections to node 1 start again with a new generation
+          wait_sent_to(0, 1, 60000);
+          for (int conn = 0; conn < int'(num_conns); conn++) reset_conn(0, conn, next_generation);
+          fork
+            wait_links_up(0);
+            wait_links_up(1);
+          join
+          repeat (1500) @(posedge clk);
+          model.reset_window = 0;
+          sending_to[0][1] = 1;
+          pushing[1] = 1;
+          fork
+            traffic(1, num_messages, 0);
+          join_none
+          repeat (4000) @(posedge clk);
+          pushing[0] = 0;
+          pushing[1] = 0;
+        end
+      end
+    join
+    wait_finished(150000);
+    reset_watch = 0;
+  endtask
+
+  // PARTNER FRESH
+  // Node 1 is reset and every word towards it is lost, so it keeps sending TRAIN words with
+  // fresh set and node 0 keeps seeing a fresh partner. Once the words pass again both links
+  // come up and the partner is no longer fresh.
+  function automatic bit fresh_train(input ck_phy_rx_t rx);
+    ck_ctl_word_t control;
+    control = ck_ctl_word_t'(rx.word.data);
+    return rx.valid === 1'b1 && is_control(rx.word) && control.ctl == CTL_TRAIN && control.fresh;
+  endfunction
+
+  task automatic check_fresh(input int n, input bit expected, input string when);
+    logic [31:0] status;
+    apb_read(n, REG_LINK_STATUS, status);
+    for (int l = 0; l < 2; l++) begin
+      if (status[3*l+LINK_STATUS_FRESH] != expected)
+        fail($sformatf("node %0d link %0d %s: LINK_STATUS %h, partner_fresh %0d expected", n, l,
+                       when, status, expected));
+    end
+  endtask
+
+  task automatic test_partner_fresh();
+    logic [GEN_W-1:0] next_generation;
+    logic [31:0] status;
+    longint unsigned start;
+    next_generation = generation + 1'b1;
+    for (int n = 0; n < NUM_NODES; n++) check_fresh(n, 0, "up after bring-up");
+
+    model.reset_window = 1;
+    node_rst_n[1] <= 1'b0;
+    model.node_reset(1);
+    u_node1.u_cmd.flush();
+    repeat (20) @(posedge clk);
+    node_rst_n[1] <= 1'b1;
+    u_phy_plus.drop_words(0, '1);
+    u_phy_minus.drop_words(0, '1);
+    repeat (100) @(posedge clk);
+    check_fresh(0, 0, "while the partner is silent in reset");
+    check_fresh(1, 0, "after its own reset");
+    program_node(1, next_generation);
+
+    start = cycle;
+    while (!fresh_train(phy_rx[0][PORT_XP]) && cycle - start < 5000) @(posedge clk);
+    if (!fresh_train(phy_rx[0][PORT_XP])) begin
+      fail("node 0 received no fresh TRAIN word");
+      return;
+    end
+    $display("[%0d] first fresh TRAIN word reaches node 0", cycle);
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 10; k++) begin
+      check_fresh(0, 1, "while the partner sends fresh TRAIN words");
+      check_fresh(1, 0, "while it hears nothing");
+      apb_read(0, REG_LINK_STATUS, status);
+      if (status[1:0] != 2'(LINK_TRAINING) || status[4:3] != 2'(LINK_TRAINING))
+        fail($sformatf("node 0 LINK_STATUS %h while the partner cannot hear it", status));
+      repeat (200) @(posedge clk);
+    end
+
+    u_phy_plus.drop_words(0, 0);
+    u_phy_minus.drop_words(0, 0);
+    fork
+      wait_links_up(0);
+      wait_links_up(1);
+    join
+    repeat (50) @(posedge clk);
+    for (int n = 0; n < NUM_NODES; n++) check_fresh(n, 0, "up again");
+
+    for (int conn = 0; conn < int'(num_conns); conn++) reset_conn(0, conn, next_generation);
+    repeat (500) @(posedge clk);
+    model.reset_window = 0;
+    for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 300));
+    wait_finished(20000);
+    for (int n = 0; n < NUM_NODES; n++) check_fresh(n, 0, "after traffic");
+  endtask
+
+  // IDLE ENTRY WITH A CREDIT RETURN OUTSTANDING
+  // Node 1 holds its AXI writes, so packets of node 0 stop in node 1's X- input and their credits
+  // stay outstanding while node 0 X+ has nothing more to send. Node 0 X+ then counts its idle
+  // cycles and asks for low power with the credits still owed, and node 1 refuses while it holds
+  // them. The writes are released a chosen number of cycles after one of these requests, and the
+  // offset steps round by round until the last credit comes back inside a handshake: in an LP word
+  // of node 1 or within the trip of node 0's LP_REQ. At every entry no credit may still be owed.
+  localparam int unsigned FILL_MESSAGES = 8;  // loopback messages that fill node 1's host outputs
+  localparam int unsigned MAX_HELD = 30;  // messages node 0 may send to make one packet stop
+
+  bit credit_watch;
+  longint unsigned sent_headers[NUM_VCS];  // new headers node 0 sent on wire 0, per VC
+  logic [CREDIT_CNT_W-1:0] returned[NUM_VCS];  // credits in node 1's last region on wire 1
+  longint unsigned last_request;  // cycle of node 0's last LP_REQ
+  bit last_request_owed;
+  int unsigned requests_owed;  // LP_REQs node 0 sent with a credit return outstanding
+  int unsigned handshake_settles;  // credit returns completed inside a handshake
+  int unsigned lp_word_settles;  // of these, by an LP word of node 1
+  int unsigned stranded_entries;
+  bit [1:0] credit_lp_req_d;
+
+  function automatic bit credits_owed();
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (CREDIT_CNT_W'(sent_headers[v]) != returned[v]) return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (credit_watch && model != null) begin
+      ck_phy_word_t word;
+      ck_ctl_word_t control;
+      ck_hdr_flit_t header;
+      bit           control_word;
+      bit           owed_before;
+
+      // Node 0 X+: headers and LP_REQ
+      word = phy_tx[0][PORT_XP].word;
+      if (phy_tx[0][PORT_XP].valid === 1'b1) begin
+        control = ck_ctl_word_t'(word.data);
+        header  = ck_hdr_flit_t'(word.data);
+        if (is_control(word)) begin
+          if (control.ctl == CTL_LP_REQ) begin
+            last_request = cycle;
+            last_request_owed = credits_owed();
+            if (last_request_owed) requests_owed++;
+          end
+        end else if (!monitors[0][PORT_XP].in_packet && is_next_word(0, PORT_XP, word)) begin
+          sent_headers[header.link.vc]++;
+        end
+      end
+
+      // Node 1 X-: credit counters in control words and headers
+      word = phy_tx[1][PORT_XM].word;
+      if (phy_tx[1][PORT_XM].valid === 1'b1) begin
+        control = ck_ctl_word_t'(word.data);
+        control_word = is_control(word);
+        if (control_word || !monitors[1][PORT_XM].in_packet) begin
+          owed_before = credits_owed();
+          for (int v = 0; v < NUM_VCS; v++) returned[v] = control.link.credit[v];
+          if (owed_before && !credits_owed()) begin
+            bit lp_word;
+            lp_word = control_word && control.ctl inside {CTL_LP_REQ, CTL_LP_ACK, CTL_LP_NAK};
+            $display("[%0d] last credit returned by %s, %0d cycles after node 0's LP_REQ", cycle,
+                     control_word ? control.ctl.name() : "a header", cycle - last_request);
+            if (last_request_owed && (lp_word || cycle - last_request <= phy_latency + 8)) begin
+              handshake_settles++;
+              if (lp_word) lp_word_settles++;
+            end
+          end
+        end
+      end
+
+      // Entry
+      for (int k = 0; k < 2; k++) begin
+        bit now;
+        now = k == 0 ? phy_tx[0][PORT_XP].lp_req === 1'b1 : phy_tx[1][PORT_XM].lp_req === 1'b1;
+        if (now && !credit_lp_req_d[k] && credits_owed()) begin
+          stranded_entries++;
+          fail($sformatf("node %0d raised lp_req with credits of node 0 still owed", k));
+        end
+        credit_lp_req_d[k] = now;
+      end
+    end
+  end
+
+  function automatic longint unsigned headers_sent_total();
+    longint unsigned total;
+    total = 0;
+    foreach (sent_headers[v]) total += sent_headers[v];
+    return total;
+  endfunction
+
+  task automatic idle_credit_round(input int unsigned round, input int unsigned offset,
+                                   output bit hit);
+    longint unsigned start;
+    longint unsigned request;
+    int unsigned settles_before;
+    int unsigned requests_before;
+    int unsigned held;
+    bit reached;
+    hit = 0;
+
+    // Host outputs of node 1 full, then packets of node 0 until one stops in the X- input
+    u_node1.u_mem.hold_writes = 1;
+    for (int k = 0; k < int'(FILL_MESSAGES); k++) void'(send(1, self_conn, 2048));
+    repeat (500) @(posedge clk);
+    held = 0;
+    while (!credits_owed() && held < MAX_HELD) begin
+      longint unsigned sent_before;
+      sent_before = headers_sent_total();
+      void'(send(0, int'(held % num_conns), 256));
+      held++;
+      start = cycle;
+      while (headers_sent_total() == sent_before && cycle - start < 2000) @(posedge clk);
+      repeat (300) @(posedge clk);
+    end
+    if (!credits_owed()) begin
+      fail($sformatf("node 1 freed all %0d packets of node 0 while its writes were held", held));
+      u_node1.u_mem.hold_writes = 0;
+      wait_finished(60000);
+      return;
+    end
+
+    // Node 0 X+ asks for low power with its credits outstanding and is refused
+    requests_before = requests_owed;
+    start = cycle;
+    while (requests_owed == requests_before && cycle - start < 5000) @(posedge clk);
+    if (requests_owed == requests_before) begin
+      fail("node 0 X+ never asked for low power with credits outstanding");
+      u_node1.u_mem.hold_writes = 0;
+      wait_finished(60000);
+      return;
+    end
+    request = last_request;
+    start = cycle;
+    while (last_request == request && cycle - start < 2000) @(posedge clk);
+    repeat (offset) @(posedge clk);
+    settles_before = handshake_settles;
+    $display("[%0d] round %0d: writes released %0d cycles after an LP_REQ, %0d packets of node 0 sent",
+             cycle, round, offset, held);
+    u_node1.u_mem.hold_writes = 0;
+    wait_finished(60000);
+    hit = handshake_settles != settles_before;
+    if (credits_owed()) fail("credits of node 0 still owed after every message finished");
+    wait_all_low(40000, reached);
+  endtask
+
+  task automatic test_idle_credit();
+    int unsigned round;
+    bit hit;
+    credit_watch = 1;
+    write_pwr_idle(pwr_idle);
+    hit = 0;
+    round = 0;
+    while (!hit && round < credit_rounds && total_errors() == 0) begin
+      idle_credit_round(round, round * offset_step, hit);
+      round++;
+    end
+    $display("LP_REQs with credits outstanding %0d, credit returns inside a handshake %0d (%0d by an LP word), %0d rounds",
+             requests_owed, handshake_settles, lp_word_settles, round);
+    if (!hit) fail("no credit return completed inside a handshake");
+    credit_watch = 0;
+  endtask
+
+  // QUIET LINKS
+  // PWR_IDLE stays zero and nothing is sent. The keepalive must keep every link up without a
+  // retrain, and a word must leave on every wire at least once per keepalive period and wait.
+  localparam int unsigned KEEPALIVE_GAP = 256 + 14 + 2;  // cycles between two words on a wire
+
+  bit gap_watch;
+  longint unsigned last_word_cycle[NUM_WIRES];
+  longint unsigned longest_gap[NUM_WIRES];
+
+  always @(posedge clk) begin
+    if (gap_watch) begin
+      for (int w = 0; w < NUM_WIRES; w++) begin
+        if (phy_tx[wire_sender(w)][wire_link(w)].valid === 1'b1) begin
+          if (cycle - last_word_cycle[w] > longest_gap[w])
+            longest_gap[w] = cycle - last_word_cycle[w];
+          last_word_cycle[w] = cycle;
+        end
+      end
+    end
+  end
+
+  function automatic longint unsigned control_words_on(input int w);
+    return monitors[wire_sender(w)][wire_link(w)].control_words;
+  endfunction
+
+  task automatic test_quiet_links();
+    longint unsigned controls[NUM_WIRES];
+    logic [31:0] status;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) monitors[n][l].train_restarts = 0;
+    end
+    irq_start(0);
+    read_link_counters(link_base);
+    foreach (controls[w]) controls[w] = control_words_on(w);
+    last_word_cycle = '{default: cycle};
+    longest_gap = '{default: 0};
+    gap_watch = 1;
+    repeat (quiet_cycles) @(posedge clk);
+    gap_watch = 0;
+    read_link_counters(link_now);
+    for (int w = 0; w < NUM_WIRES; w++) begin
+      $display("wire %0d: %0d control words in %0d idle cycles, longest gap %0d cycles", w,
+               control_words_on(w) - controls[w], quiet_cycles, longest_gap[w]);
+      if (longest_gap[w] > KEEPALIVE_GAP)
+        fail($sformatf("wire %0d silent for %0d cycles while up", w, longest_gap[w]));
+    end
+    for (int n = 0; n < NUM_NODES; n++) begin
+      apb_read(n, REG_LINK_STATUS, status);
+      if (status[1:0] != 2'(LINK_UP) || status[4:3] != 2'(LINK_UP))
+        fail($sformatf("node %0d LINK_STATUS %h after %0d idle cycles", n, status, quiet_cycles));
+      for (int l = 0; l < 2; l++) begin
+        for (int c = 0; c < LINK_COUNTERS; c++) begin
+          if (c != LINK_CNT_FLIT_TX && link_delta(n, l, c) != 0)
+            fail($sformatf("node %0d link %0d counter %0d moved by %0d while idle", n, l, c,
+                           link_delta(n, l, c)));
+        end
+      end
+      check_irq_bits(n, 32'(1) << IRQ_RETRAIN, 0, "idle");
+    end
+  endtask
+
+  // LIGHT LOAD
+  // One single-packet message from node 0 every 200 cycles, less than the keepalive period, so
+  // every control word on the X+ cable is due to the traffic. The figure is control words per
+  // data packet in each direction. Fewer than one per payload word must go back.
+  localparam int unsigned LIGHT_SPACING = 200;
+  localparam int unsigned LIGHT_BYTES = 256;
+
+  task automatic test_light_load();
+    longint unsigned controls[2];
+    longint unsigned headers[2];
+    real per_packet[2];
+    for (int w = 0; w < 2; w++) begin
+      controls[w] = control_words_on(w);
+      headers[w] = monitors[wire_sender(w)][wire_link(w)].headers;
+    end
+    for (int k = 0; k < int'(num_messages); k++) begin
+      void'(send(0, k % int'(num_conns), LIGHT_BYTES));
+      repeat (LIGHT_SPACING) @(posedge clk);
+    end
+    wait_finished(20000);
+    for (int w = 0; w < 2; w++) begin
+      controls[w] = control_words_on(w) - controls[w];
+      headers[w] = monitors[wire_sender(w)][wire_link(w)].headers - headers[w];
+      per_packet[w] = real'(controls[w]) / real'(num_messages);
+      $display("light load wire %0d: %0d control words, %0d headers, %.2f control words per data packet",
+               w, controls[w], headers[w], per_packet[w]);
+    end
+    if (headers[0] != num_messages) fail($sformatf("%0d headers from node 0 for %0d messages",
+                                                   headers[0], num_messages));
+    if (controls[1] >= num_messages * (LIGHT_BYTES / PACKET_BYTES * 8))
+      fail("the receiver sends a control word for every payload word");
   endtask

@@ -1443,6 +1443,13 @@ module ck_top_tb;
       "link_errors": test_link_errors();
       "link_sync_loss": test_link_sync_loss();
       "link_wake": test_link_wake();
+      "wake_error_entry": test_wake_error_entry();
+      "wake_error_slow": test_wake_error_slow();
+      "partner_reset": test_partner_reset();
+      "partner_fresh": test_partner_fresh();
+      "idle_credit": test_idle_credit();
+      "quiet_links": test_quiet_links();
+      "light_load": test_light_load();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();
