@@ -713,6 +713,7 @@
       fail("node 0 link 0 holds lp_req without lp_ack");
       return;
     end
+    @(posedge clk);  // the edge watcher may run after this process
     $display("node 0 link 0 dropped lp_req %0d cycles after raising it (limit %0d)",
              lp_fall_cycle[0][0] - lp_rise_cycle[0][0], WAKE_ENTRY_LIMIT);
     if (lp_fall_cycle[0][0] - lp_rise_cycle[0][0] < WAKE_ENTRY_LIMIT ||
@@ -766,6 +767,7 @@
       fail("node 0 link 0 did not wake on demand");
       return;
     end
+    @(posedge clk);
     fell = lp_fall_cycle[0][0];
     $display("[%0d] node 0 link 0 wakes, its PHY takes %0d cycles", cycle, slow_wake_cycles);
     while (cycle < fell + WAKE_UP_LIMIT - 100) @(posedge clk);
