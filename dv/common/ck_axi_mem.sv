@@ -43,6 +43,7 @@ module ck_axi_mem
   bit hold_writes = 0;  // AW and W not ready
   bit single_id = 1;  // every burst must use ID 0
   longint unsigned responses_held_until = 0;  // no B shown before this cycle
+  bit log_responses = 0;  // keep the cycle of each line's write response
   error_rule_t read_errors[$];
   error_rule_t write_errors[$];
 
@@ -56,6 +57,7 @@ module ck_axi_mem
 
   // STORAGE
   line_t lines[longint unsigned];
+  longint unsigned line_response[longint unsigned];  // cycle of the B handshake, by line
   int unsigned node_id = NODE;  // set at time zero where one build serves many nodes
 
   // STATE
@@ -63,6 +65,7 @@ module ck_axi_mem
   burst_t aw_queue[$];
   ck_axi_w_t w_queue[$];
   burst_t b_queue[$];
+  burst_t b_shown;  // burst whose response is on B
   int read_active;  // index in read_queue of the burst on R, or -1
   longint unsigned cycle;
   axi_rsp_t rsp_q;
@@ -79,6 +82,8 @@ module ck_axi_mem
   longint unsigned last_ar_cycle;
   longint unsigned write_responses;  // B handshakes
   longint unsigned last_response_cycle;
+  longint unsigned last_aw_cycle;  // AW handshake of the last write burst
+  longint unsigned last_w_cycle;  // last W beat taken
 
   // BACKDOOR
   function automatic logic [7:0] peek(input longint unsigned addr);
@@ -183,6 +188,23 @@ module ck_axi_mem
   // call replaces the hold.
   function automatic void hold_write_responses(input longint unsigned cycles);
     responses_held_until = cycle + cycles;
+  endfunction
+
+  // Holds every write response until the given cycle.
+  function automatic void hold_write_responses_until(input longint unsigned when);
+    responses_held_until = when;
+  endfunction
+
+  // Cycle of the last write response covering [low, high), or zero while one is missing.
+  function automatic longint unsigned responded_by(input longint unsigned low,
+                                                   input longint unsigned high);
+    longint unsigned latest;
+    latest = 0;
+    for (longint unsigned line = low >> 5; line < (high + 31) >> 5; line++) begin
+      if (!line_response.exists(line)) return 0;
+      if (line_response[line] > latest) latest = line_response[line];
+    end
+    return latest;
   endfunction
 
   function automatic int unsigned responses_waiting();
@@ -360,8 +382,12 @@ module ck_axi_mem
                            len: int'(axi_req.aw.len), beat: 0, ready_cycle: 0,
                            resp: AXI_RESP_OKAY});
         write_bursts++;
+        last_aw_cycle = cycle;
       end
-      if (axi_req.w_valid && rsp_q.w_ready) w_queue.push_back(axi_req.w);
+      if (axi_req.w_valid && rsp_q.w_ready) begin
+        w_queue.push_back(axi_req.w);
+        last_w_cycle = cycle;
+      end
       drain_writes();
 
       // Read data
@@ -388,6 +414,10 @@ module ck_axi_mem
         next.b_valid = 1'b0;
         write_responses++;
         last_response_cycle = cycle;
+        if (log_responses) begin
+          for (int b = 0; b <= int'(b_shown.len); b++)
+            line_response[(b_shown.addr >> 5) + longint'(b)] = cycle;
+        end
       end
       if (!next.b_valid && cycle >= responses_held_until && chance(valid_percent)) begin
         int index;
@@ -396,6 +426,7 @@ module ck_axi_mem
           next.b_valid = 1'b1;
           next.b.id    = b_queue[index].id;
           next.b.resp  = b_queue[index].resp;
+          b_shown      = b_queue[index];
           b_queue.delete(index);
         end
       end

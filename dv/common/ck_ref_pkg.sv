@@ -78,11 +78,16 @@ package ck_ref_pkg;
     longint unsigned send_cycle;
     bit recv_done;
     ck_status_e recv_status;
+    longint unsigned recv_cycle;
     bit response_seen;
     bit must_be_refused;  // a later message completed at the receiver first
+    bit timeout_ok;  // a send connection reset may end it with TIMEOUT at the sender
+    bit close_ok;  // a receive connection reset may close it, with no completion and no answer
+    bit must_be_closed;  // a later message completed at the receiver first
     int unsigned packets;
     bit packet_seen[];
     longint unsigned first_header_cycle;
+    longint unsigned last_header_cycle;  // last payload packet or RTS on its first link
     // Per packet slot: payload packets 0 to packets-1, then RTS, CTS and the ACK or NACK.
     int hops[];  // link hops seen
     int last_port[];
@@ -182,6 +187,7 @@ package ck_ref_pkg;
     int unsigned nack_count;
     int unsigned timeout_count;  // send completions with TIMEOUT
     int unsigned rx_timeout_count;  // receive completions with TIMEOUT
+    bit check_reserved;  // reserved header fields must be zero on the links
     bit node_adaptive[REF_MAX_NODES];
     int unsigned node_eager_max[REF_MAX_NODES];
 
@@ -232,6 +238,11 @@ package ck_ref_pkg;
     function bit finished(input ck_ref_msg m);
       return m.free || (m.send_done && (m.bad || m.recv_done || m.send_status == ST_NACK ||
                                          m.send_status == ST_TIMEOUT));
+    endfunction
+
+    // A message that a receive connection reset closed ends with TIMEOUT at its sender.
+    function bit closed(input ck_ref_msg m);
+      return m.close_ok && !m.recv_done && m.send_done && m.send_status == ST_TIMEOUT;
     endfunction
 
     // Counts a message once when it finishes, for the progress watchdogs.
@@ -297,6 +308,42 @@ package ck_ref_pkg;
     // Software reset of a connection: numbering starts again at zero.
     function void reset_sconn(input int unsigned node, input int unsigned conn);
       next_seq[node][conn] = 0;
+    endfunction
+
+    // Commands still queued at SCONN_RESET take their sequence numbers and generation at issue,
+    // after the reset. The caller has already given the connection its new generation and reset
+    // its numbering, and names the queued messages in queue order.
+    function void renumber_queued(input ck_ref_msg queued[$]);
+      foreach (queued[k]) begin
+        ck_ref_msg m;
+        string     send_key;
+        string     recv_key;
+        m = queued[k];
+        send_key = list_key(m.src, m.sconn, m.gen);
+        recv_key = list_key(m.dst, m.rconn, m.gen);
+        by_request.delete(request_key(m.dst, m.rconn, m.gen, m.seq));
+        by_response.delete(request_key(m.src, m.sconn, m.gen, m.seq));
+        for (int j = 0; j < send_list[send_key].size(); j++) begin
+          if (send_list[send_key][j] == m) begin
+            send_list[send_key].delete(j);
+            break;
+          end
+        end
+        for (int j = 0; j < recv_list[recv_key].size(); j++) begin
+          if (recv_list[recv_key][j] == m) begin
+            recv_list[recv_key].delete(j);
+            break;
+          end
+        end
+        m.rconn = sconn_remote[m.src][m.sconn];
+        m.gen = sconn_gen[m.src][m.sconn];
+        m.seq = int'(next_seq[m.src][m.sconn]);
+        next_seq[m.src][m.sconn] = (next_seq[m.src][m.sconn] + 1) % (1 << MSG_SEQ_W);
+        by_request[request_key(m.dst, m.rconn, m.gen, m.seq)] = m;
+        by_response[request_key(m.src, m.sconn, m.gen, m.seq)] = m;
+        send_list[list_key(m.src, m.sconn, m.gen)].push_back(m);
+        recv_list[list_key(m.dst, m.rconn, m.gen)].push_back(m);
+      end
     endfunction
 
     // Everything of a reset node that has not finished may end in any one way, or not at all.
@@ -484,6 +531,10 @@ package ck_ref_pkg;
             e.must_be_refused = 1;
             continue;
           end
+          if (e.close_ok) begin
+            e.must_be_closed = 1;
+            continue;
+          end
           fail($sformatf("%s completion of seq %0d before seq %0d", what, m.seq, e.seq));
         end
       end else begin
@@ -551,7 +602,8 @@ package ck_ref_pkg;
           if (m.recv_done && m.recv_status != ST_SEQ_GAP) begin
             fail($sformatf("%s refused after its receive completion", m.name()));
           end
-        end else if (cpl.status != expected_status(m)) begin
+        end else if (cpl.status != expected_status(m) &&
+                     !(cpl.status == ST_TIMEOUT && (m.timeout_ok || m.close_ok))) begin
           fail($sformatf(
                "send completion of %s with status %s, expected %s",
                m.name(),
@@ -598,6 +650,7 @@ package ck_ref_pkg;
       end
       m.recv_done   = 1;
       m.recv_status = cpl.status;
+      m.recv_cycle  = cycle;
       if (cpl.status == ST_TIMEOUT) rx_timeout_count++;
       if (m.free) return m;
       if (node != m.dst || int'(cpl.conn) != m.rconn || int'(cpl.seq) != m.seq ||
@@ -613,6 +666,13 @@ package ck_ref_pkg;
       end
       if (m.send_done && m.send_status == ST_NACK) begin
         fail($sformatf("receive completion of refused %s", m.name()));
+      end
+      if (m.must_be_closed) begin
+        fail($sformatf("receive completion of %s after a later message of its connection",
+                       m.name()));
+      end
+      if (m.send_done && m.send_status == ST_TIMEOUT && m.close_ok && !m.timeout_ok) begin
+        fail($sformatf("receive completion of %s after its sender timed it out", m.name()));
       end
       if (cpl.status != expected_status(m)) begin
         fail($sformatf(
@@ -636,6 +696,7 @@ package ck_ref_pkg;
       if (m.free) return BYTE_MAY;
       if (m.send_done && m.send_status == ST_NACK) return BYTE_MUST_NOT;
       if (m.nack_ok && !m.recv_done) return BYTE_MAY;
+      if (m.close_ok && !m.recv_done) return BYTE_MAY;
       if (write_error_at(m.dst, longint'(m.desc.remote_addr) + o)) return BYTE_MAY;
       if (read_error_at(m.src, longint'(m.desc.local_addr) + (o & ~32'(FLIT_BYTES - 1)))) begin
         return BYTE_MUST_NOT;
@@ -721,6 +782,8 @@ package ck_ref_pkg;
         fail($sformatf("%s: dst_host %0d for an ordered pair", where, hdr.route.dst_host));
       end
 
+      if (check_reserved) check_reserved_fields(flit, ptype, where);
+
       case (ptype)
         PT_ACK, PT_NACK: begin
           slot = int'(m.resp_slot());
@@ -783,6 +846,7 @@ package ck_ref_pkg;
           fail($sformatf("%s: %s packet slot %0d sent twice", where, m.name(), slot));
         if (!adaptive) m.order[slot] = int'(pair_sent[pair_key(src, dst, int'(response))]++);
         if (!response && m.first_header_cycle == 0) m.first_header_cycle = cycle;
+        if (!response) m.last_header_cycle = cycle;
       end
       check_hop(m, slot, node, port, hdr, flit.link.vc, adaptive, response, where);
 
@@ -818,6 +882,26 @@ package ck_ref_pkg;
         end
       end
       return packet >= 0 ? m : null;
+    endfunction
+
+    // Reserved and unused header bits are sent as zero.
+    function void check_reserved_fields(input ck_hdr_flit_t flit, input ck_ptype_e ptype,
+                                        input string where);
+      ck_msg_u msg;
+      bit      clean;
+      msg = flit.hdr.msg;
+      case (ptype)
+        PT_EAGER_FIRST: clean = msg.first.rsvd == '0 && msg.first.xfer == '0;
+        PT_RTS: clean = msg.first.rsvd == '0;
+        PT_EAGER_NEXT: clean = msg.data.rsvd == '0 && msg.data.tracker == '0;
+        PT_DATA: clean = msg.data.rsvd == '0;
+        PT_CTS: clean = msg.cts.rsvd == '0;
+        default: clean = msg.ack.rsvd == '0;
+      endcase
+      if (!clean || flit.hdr.route.rsvd != '0 || flit.link.rsvd != '0) begin
+        fail($sformatf("%s: type %h header with reserved bits set: route %h link %h message %h",
+                       where, ptype, flit.hdr.route.rsvd, flit.link.rsvd, msg));
+      end
     endfunction
 
     function void check_first_fields(input ck_ref_msg m, input ck_hdr_t hdr, input string where);
@@ -932,7 +1016,10 @@ package ck_ref_pkg;
         if (m.must_be_refused && !(m.send_done && m.send_status == ST_NACK)) begin
           fail($sformatf("%s not refused, yet a later message completed before it", m.name()));
         end
-        if (!m.recv_done && !(m.send_done && m.send_status == ST_NACK)) begin
+        if (closed(m)) begin
+          if (m.response_seen && !m.timeout_ok)
+            fail($sformatf("%s was closed at the receiver and still answered", m.name()));
+        end else if (!m.recv_done && !(m.send_done && m.send_status == ST_NACK)) begin
           fail($sformatf("%s has no receive completion", m.name()));
         end
         if (m.src != m.dst) begin
@@ -950,7 +1037,8 @@ package ck_ref_pkg;
             if (!refused && m.delivered[m.cts_slot()] != 1)
               fail($sformatf("%s CTS delivered %0d times", m.name(), m.delivered[m.cts_slot()]));
           end
-          if (!m.response_seen) fail($sformatf("%s response never seen on a link", m.name()));
+          if (!m.response_seen && !closed(m))
+            fail($sformatf("%s response never seen on a link", m.name()));
           else if (m.delivered[m.resp_slot()] != 1)
             fail($sformatf("%s response delivered %0d times", m.name(),
                            m.delivered[m.resp_slot()]));
@@ -962,7 +1050,7 @@ package ck_ref_pkg;
       int unsigned finished;
       finished = 0;
       foreach (messages[k]) begin
-        if (messages[k].free || (messages[k].send_done &&
+        if (messages[k].free || closed(messages[k]) || (messages[k].send_done &&
             (messages[k].bad || messages[k].recv_done || messages[k].send_status == ST_NACK)))
           finished++;
       end

@@ -215,3 +215,231 @@
     if (arriving && old.recv_done)
       fail($sformatf("closed %s completed after the restart", old.name()));
   endtask
+
+  // RECEIVE CONNECTION RESET OF EAGER TRAFFIC
+  // Node 0 streams eager messages on connection 0 to node 1, beside traffic on connection 1 both
+  // ways and on connection 0 from node 1. In mid-run node 1 disables receive connection 0,
+  // changes its generation, resets and enables it again. The old messages then end in one of two
+  // ways: complete, with receive completion and ACK, or closed, with neither and TIMEOUT at the
+  // sender once it resets its own end. A message whose write responses were all back before the
+  // disabling write must be complete, and one with a packet still to leave node 0 after that write
+  // must be closed. Then both ends carry new messages numbered from zero.
+  bit conn_pushing[NUM_NODES][2];
+
+  task automatic conn_traffic(input int n, input int conn, input int unsigned count,
+                              input int unsigned most_bytes);
+    int unsigned sent;
+    sent = 0;
+    while (sent < count && conn_pushing[n][conn] && total_errors() <= 100) begin
+      if (outstanding(n, conn) >= window || commands_waiting(n) > 4) begin
+        @(posedge clk);
+        continue;
+      end
+      void'(send(n, conn, $urandom_range(most_bytes, 1)));
+      sent++;
+      repeat ($urandom_range(6, 0)) @(posedge clk);
+    end
+  endtask
+
+  task automatic test_rconn_reset_eager();
+    logic [GEN_W-1:0] next_generation;
+    ck_ref_msg        old[$];
+    longint unsigned  disable_edge;
+    longint unsigned  start;
+    int unsigned      must_complete;
+    int unsigned      must_close;
+    logic [31:0]      status;
+    next_generation = generation + 1'b1;
+    u_node1.u_mem.log_responses = 1;
+    apb_write(1, IRQ_ENABLE_OFFSET, '0);
+    clear_irq(1);
+    for (int n = 0; n < NUM_NODES; n++) for (int c = 0; c < 2; c++) conn_pushing[n][c] = 1;
+    fork
+      conn_traffic(0, 0, 100000, 2048);
+      conn_traffic(0, 1, 100000, 600);
+      conn_traffic(1, 0, 100000, 600);
+      conn_traffic(1, 1, 100000, 600);
+      begin
+        repeat (3000 + $urandom_range(500, 0)) @(posedge clk);
+
+        // Node 0 stops offering new messages on connection 0, so every old one can be issued
+        // within its window before the sender's reset below
+        conn_pushing[0][0] = 0;
+        apb_write(1, REG_RCONN_SRC, 32'(peer_of(1, 0)));
+        disable_edge = cycle;
+        foreach (model.messages[k]) begin
+          ck_ref_msg m;
+          m = model.messages[k];
+          if (m.src != 0 || m.sconn != 0 || m.bad || m.send_done) continue;
+          m.close_ok = 1;
+          old.push_back(m);
+        end
+        apb_write(1, REG_RCONN_CFG, {18'd0, 6'(0), 4'd0, next_generation});
+        apb_write(1, REG_RCONN_RESET, 32'd0);
+        apb_write(1, REG_RCONN_SRC, 32'h8000_0000 | 32'(peer_of(1, 0)));
+        model.set_rconn(1, 0, peer_of(1, 0), 0, next_generation);
+        $display("[%0d] receive connection 0 of node 1 disabled at edge %0d and reset, %0d messages open",
+                 cycle, disable_edge, old.size());
+
+        // Every old message leaves node 0, and the answers to the complete ones come back
+        start = cycle;
+        foreach (old[k]) begin
+          while (!(old[k].accepted && old[k].packet_seen[old[k].packets-1]) &&
+                 cycle - start < 20000)
+            @(posedge clk);
+          if (!old[k].packet_seen[old[k].packets-1])
+            fail($sformatf("%s never left node 0", old[k].name()));
+        end
+        repeat (2000) @(posedge clk);
+        foreach (old[k]) begin
+          if (old[k].recv_done && !old[k].send_done)
+            fail($sformatf("%s completed at node 1 and is still unanswered at node 0", old[k].name()));
+        end
+
+        // The sender's end, with a new generation
+        apb_write(0, REG_SCONN_DST, 32'(peer_of(0, 0)));
+        apb_write(0, REG_SCONN_CFG, {12'd0, next_generation, 3'd0, 5'(window), 2'd0, 6'd0});
+        apb_write(0, REG_SCONN_DST, 32'h8000_0000 | 32'(peer_of(0, 0)));
+        model.set_sconn(0, 0, peer_of(0, 0), 0, next_generation);
+        model.reset_sconn(0, 0);
+        apb_write(0, REG_SCONN_RESET, 32'd0);
+        conn_pushing[0][0] = 1;
+        conn_traffic(0, 0, 20, 2048);
+        repeat (2000) @(posedge clk);
+        for (int n = 0; n < NUM_NODES; n++) for (int c = 0; c < 2; c++) conn_pushing[n][c] = 0;
+      end
+    join
+    wait_finished(60000);
+
+    must_complete = 0;
+    must_close = 0;
+    foreach (old[k]) begin
+      longint unsigned answered;
+      string           outcome;
+      ck_ref_msg       m;
+      m = old[k];
+      answered = u_node1.u_mem.responded_by(m.desc.remote_addr, m.desc.remote_addr + m.length());
+      outcome = m.recv_done ? "complete" : "closed";
+      if (answered != 0 && answered < disable_edge) begin
+        must_complete++;
+        if (!m.recv_done) fail($sformatf("%s had its write responses before the reset and was closed",
+                                         m.name()));
+      end
+      if (m.last_header_cycle >= disable_edge) begin
+        must_close++;
+        if (m.recv_done)
+          fail($sformatf("%s had a packet leave node 0 after the reset and still completed", m.name()));
+      end
+      if (m.recv_done && !(m.send_done && m.send_status == ST_OK))
+        fail($sformatf("complete %s ended at the sender with %s", m.name(), m.send_status.name()));
+      if (!m.recv_done && m.response_seen) fail($sformatf("closed %s was answered", m.name()));
+      $display("%s: %s, last packet left at %0d, write responses back at %0d", m.name(), outcome,
+               m.last_header_cycle, answered);
+    end
+    $display("%0d old messages, %0d had to complete and %0d had to be closed", old.size(),
+             must_complete, must_close);
+    if (must_complete == 0 || must_close == 0)
+      fail("the reset did not fall between complete messages and messages still arriving");
+    apb_read(1, REG_IRQ_STATUS, status);
+    if (!status[IRQ_DROP_PKT]) fail($sformatf("node 1 IRQ_STATUS %h without drop_pkt", status));
+    check_counter(1, NI_DROP_PKT, 1, 1000, "drop_pkt");
+    check_counter(0, NI_DROP_PKT, 0, 0, "drop_pkt");
+    for (int n = 0; n < NUM_NODES; n++) begin
+      check_counter(n, NI_SEQ_GAP, 0, 0, "seq_gap");
+      check_counter(n, NI_TX_TIMEOUT, 0, 0, "tx_timeout");
+    end
+  endtask
+
+  // SEND CONNECTION RESET WITH COMMANDS QUEUED
+  // Connection 0 of node 0 has a window of two, and node 1 holds its write responses, so two
+  // messages are issued and six wait in their queue. Both ends are reset with a new generation.
+  // The two issued messages end with TIMEOUT at once, uncounted, and complete at node 1 once its
+  // writes are answered, their ACKs dropped at node 0. The queued commands are issued after the
+  // reset with the new generation and numbers from zero, and complete after the old ones.
+  localparam int unsigned QUEUED_WINDOW = 2;
+  localparam int unsigned QUEUED_COMMANDS = 6;
+
+  task automatic test_sconn_reset_queued();
+    logic [GEN_W-1:0] next_generation;
+    ck_ref_msg        issued[$];
+    ck_ref_msg        queued[$];
+    ck_ref_msg        later[$];
+    longint unsigned  start;
+    longint unsigned  reset_edge;
+    int               peer;
+    next_generation = generation + 1'b1;
+    peer = peer_of(0, 0);
+    apb_write(0, REG_SCONN_CFG, {12'd0, generation, 3'd0, 5'(QUEUED_WINDOW), 2'd0, 6'd0});
+    u_node1.u_mem.hold_write_responses(1_000_000);
+    for (int k = 0; k < int'(QUEUED_WINDOW + QUEUED_COMMANDS); k++) begin
+      ck_ref_msg m;
+      m = send(0, 0, 32 * $urandom_range(24, 1));
+      if (k < int'(QUEUED_WINDOW)) issued.push_back(m);
+      else queued.push_back(m);
+    end
+    start = cycle;
+    foreach (issued[k]) begin
+      while (!issued[k].packet_seen[issued[k].packets-1] && cycle - start < 5000) @(posedge clk);
+    end
+    foreach (queued[k]) begin
+      while (!queued[k].accepted && cycle - start < 5000) @(posedge clk);
+    end
+    repeat (300) @(posedge clk);
+    foreach (issued[k]) begin
+      if (!issued[k].packet_seen[issued[k].packets-1])
+        fail($sformatf("%s within the window was not sent", issued[k].name()));
+      issued[k].timeout_ok = 1;
+    end
+    foreach (queued[k]) begin
+      if (!queued[k].accepted) fail($sformatf("%s not taken into its queue", queued[k].name()));
+      if (queued[k].first_header_cycle != 0)
+        fail($sformatf("%s sent with the window full", queued[k].name()));
+    end
+
+    // Receive end first, then the send end with its queue still holding six commands
+    apb_write(1, REG_RCONN_SRC, 32'(peer_of(1, 0)));
+    apb_write(1, REG_RCONN_CFG, {18'd0, 6'(0), 4'd0, next_generation});
+    apb_write(1, REG_RCONN_RESET, 32'd0);
+    apb_write(1, REG_RCONN_SRC, 32'h8000_0000 | 32'(peer_of(1, 0)));
+    model.set_rconn(1, 0, peer_of(1, 0), 0, next_generation);
+    apb_write(0, REG_SCONN_DST, 32'(peer));
+    apb_write(0, REG_SCONN_CFG, {12'd0, next_generation, 3'd0, 5'(QUEUED_WINDOW), 2'd0, 6'd0});
+    apb_write(0, REG_SCONN_DST, 32'h8000_0000 | 32'(peer));
+    model.set_sconn(0, 0, peer, 0, next_generation);
+    model.reset_sconn(0, 0);
+    model.renumber_queued(queued);
+    apb_write(0, REG_SCONN_RESET, 32'd0);
+    reset_edge = cycle;
+
+    foreach (issued[k]) begin
+      wait_send_completion(issued[k], 200);
+      if (issued[k].send_done && issued[k].send_status != ST_TIMEOUT)
+        fail($sformatf("%s issued before the reset ended with %s", issued[k].name(),
+                       issued[k].send_status.name()));
+      else if (issued[k].send_done)
+        $display("[%0d] %s ended with TIMEOUT %0d cycles after the reset", cycle, issued[k].name(),
+                 issued[k].send_cycle - reset_edge);
+    end
+    for (int k = 0; k < 3; k++) later.push_back(send(0, 0, 32 * $urandom_range(24, 1)));
+    repeat (300) @(posedge clk);
+    u_node1.u_mem.hold_write_responses(0);
+    wait_finished(20000);
+
+    foreach (queued[k]) begin
+      if (queued[k].seq != k || queued[k].gen != next_generation)
+        fail($sformatf("%s renumbered wrongly by the test", queued[k].name()));
+      foreach (issued[j]) begin
+        if (queued[k].send_done && issued[j].send_done && queued[k].send_cycle < issued[j].send_cycle)
+          fail($sformatf("%s completed before %s, which was issued before the reset",
+                         queued[k].name(), issued[j].name()));
+      end
+    end
+    foreach (issued[k]) begin
+      if (!issued[k].recv_done || issued[k].recv_status != ST_OK)
+        fail($sformatf("%s has no OK receive completion at node 1", issued[k].name()));
+    end
+    check_counter(0, NI_TX_TIMEOUT, 0, 0, "tx_timeout");
+    check_counter(0, NI_DROP_PKT, QUEUED_WINDOW, QUEUED_WINDOW, "drop_pkt");
+    check_counter(1, NI_DROP_PKT, 0, 0, "drop_pkt");
+    check_counter(1, NI_SEQ_GAP, 0, 0, "seq_gap");
+  endtask

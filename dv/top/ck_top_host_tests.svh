@@ -889,3 +889,578 @@
     for (int k = 0; k < 4; k++) void'(send(k % 2, 0, 200 + 500 * k));
     wait_finished(20000);
   endtask
+
+  // NACK_SENT INTERRUPT
+  // Node 1 holds its completion port while node 0 sends one-packet messages over many
+  // connections, so the tracker of the small build fills and node 1 refuses messages. Only the
+  // nack_sent bit may be set, at node 1 alone, and irq follows the enable mask.
+  localparam int unsigned IRQ_NACK_SENT = 8;
+
+  task automatic wait_counter_stable(input int n, input int unsigned index, input int unsigned quiet,
+                                     output logic [31:0] value);
+    logic [31:0] last;
+    longint unsigned since;
+    apb_read(n, REG_NI_CNT + 16'(4 * index), last);
+    since = cycle;
+    while (cycle - since < quiet) begin
+      repeat (50) @(posedge clk);
+      apb_read(n, REG_NI_CNT + 16'(4 * index), value);
+      if (value != last) begin
+        last  = value;
+        since = cycle;
+      end
+    end
+    value = last;
+  endtask
+
+  task automatic test_nack_irq();
+    logic [31:0] nacks;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      clear_irq(n);
+      apb_write(n, IRQ_ENABLE_OFFSET, IRQ_ALL);
+      check_irq(n, '0, IRQ_ALL, "before traffic");
+    end
+    u_node1.u_cmd.hold_ready_low = 1;
+    nacks = 0;
+    for (int round = 0; round < int'(window) && nacks == 0; round++) begin
+      for (int conn = 0; conn < int'(num_conns); conn++) begin
+        ck_ref_msg m;
+        while (commands_waiting(0) > 4) @(posedge clk);
+        m = send(0, conn, 32);
+        m.nack_ok = 1;
+      end
+      repeat (300) @(posedge clk);
+      apb_read(1, REG_NI_CNT + 16'(4 * NI_NACK_SENT), nacks);
+    end
+    if (nacks == 0) fail("the tracker never refused a message");
+
+    // No message arrives once the sender has nothing left, so the bit stays as it is
+    while (commands_waiting(0) != 0) @(posedge clk);
+    wait_counter_stable(1, NI_NACK_SENT, 1000, nacks);
+    $display("[%0d] node 1 refused %0d messages with its completion port held", cycle, nacks);
+    check_irq(1, 32'(1) << IRQ_NACK_SENT, IRQ_ALL, "nack_sent");
+    check_irq(0, '0, IRQ_ALL, "nack_sent at the sender");
+    apb_write(1, IRQ_ENABLE_OFFSET, IRQ_ALL & ~(32'(1) << IRQ_NACK_SENT));
+    check_irq(1, 32'(1) << IRQ_NACK_SENT, IRQ_ALL & ~(32'(1) << IRQ_NACK_SENT), "nack_sent masked");
+    apb_write(1, IRQ_ENABLE_OFFSET, 32'(1) << IRQ_NACK_SENT);
+    check_irq(1, 32'(1) << IRQ_NACK_SENT, 32'(1) << IRQ_NACK_SENT, "nack_sent alone enabled");
+    apb_write(1, REG_IRQ_STATUS, IRQ_ALL & ~(32'(1) << IRQ_NACK_SENT));
+    check_irq(1, 32'(1) << IRQ_NACK_SENT, 32'(1) << IRQ_NACK_SENT, "other bits written one");
+    apb_write(1, REG_IRQ_STATUS, 32'(1) << IRQ_NACK_SENT);
+    check_irq(1, '0, 32'(1) << IRQ_NACK_SENT, "nack_sent cleared");
+
+    u_node1.u_cmd.hold_ready_low = 0;
+    wait_finished(100000);
+    apb_read(1, REG_NI_CNT + 16'(4 * NI_NACK_SENT), nacks);
+    $display("messages refused: %0d by the model, %0d by the nack_sent counter", model.nack_count,
+             nacks);
+    if (model.nack_count != nacks) fail("the nack_sent counter disagrees with the NACKs completed");
+
+    // The refusals were all counted before the bit was cleared
+    check_irq(1, '0, 32'(1) << IRQ_NACK_SENT, "after the completions");
+    for (int n = 0; n < NUM_NODES; n++) apb_write(n, IRQ_ENABLE_OFFSET, '0);
+  endtask
+
+  // EVENT AND CLEAR AT ONE EDGE
+  // A refused command raises cmd_error. Its edge is found from irq, with only that source enabled,
+  // and a write to IRQ_STATUS or to the cmd_error counter is placed at chosen distances from it.
+  // An event at the edge of the clearing write leaves the bit set and the count at one.
+  // Edges are labelled by the cycle count read right after them, so a value sampled at edge e is
+  // the one held in the cycle that edge e ends.
+  localparam int unsigned SAME_EDGE_PUSH = 5;  // edges from a trial's start to the push
+  localparam int unsigned SAME_EDGE_LIMIT = 40;  // edges from the handshake to the event
+
+  bit              edge_watch;
+  longint unsigned irq_rise_edge;  // edge that raised irq of node 0, zero for none
+  longint unsigned irq_fall_edge;
+  longint unsigned cmd_edge;  // handshake of node 0's command port
+
+  always @(posedge clk) begin
+    if (edge_watch) begin
+      if (irq[0] === 1'b1 && irq_rise_edge == 0) irq_rise_edge = cycle - 1;
+      if (irq[0] !== 1'b1 && irq_rise_edge != 0 && irq_fall_edge == 0) irq_fall_edge = cycle - 1;
+      if (u_node0.cmd_req.valid === 1'b1 && u_node0.cmd_rsp.ready === 1'b1 && cmd_edge == 0)
+        cmd_edge = cycle;
+    end
+  end
+
+  // write_at below zero runs the trial without a write. The command is pushed between two edges,
+  // so the command model shows it from the next edge on.
+  task automatic same_edge_trial(input int write_at, input bit counter, output longint unsigned handshake,
+                                 output longint unsigned event_edge, output longint unsigned write_edge,
+                                 output logic [31:0] after);
+    ck_cmd_desc_t desc;
+    ck_ref_msg    m;
+    logic [15:0]  addr;
+    addr = counter ? REG_NI_CNT + 16'(4 * NI_CMD_ERROR) : REG_IRQ_STATUS;
+    desc = host_desc(0, 64);
+    desc.opcode = ck_opcode_e'(4'hB);
+    write_edge = 0;
+    @(posedge clk);
+    irq_rise_edge = 0;
+    irq_fall_edge = 0;
+    cmd_edge = 0;
+    edge_watch = 1;
+    fork
+      begin
+        repeat (SAME_EDGE_PUSH) @(posedge clk);
+        @(negedge clk);
+        m = send_raw(0, desc);
+      end
+      begin
+        if (write_at >= 0) begin
+          repeat (write_at) @(posedge clk);
+          apb_write(0, addr, counter ? '1 : 32'(1) << IRQ_CMD_ERROR);
+          write_edge = cycle;
+        end
+      end
+    join
+    wait_send_completion(m, 500);
+    repeat (SAME_EDGE_LIMIT) @(posedge clk);
+    edge_watch = 0;
+    handshake  = cmd_edge;
+    event_edge = irq_rise_edge;
+    apb_read(0, addr, after);
+  endtask
+
+  task automatic same_edge_clean();
+    logic [31:0] value;
+    apb_write(0, REG_IRQ_STATUS, IRQ_ALL);
+    apb_write(0, REG_NI_CNT + 16'(4 * NI_CMD_ERROR), '1);
+    repeat (5) @(posedge clk);
+    apb_read(0, REG_IRQ_STATUS, value);
+    if (value != 0) fail($sformatf("IRQ_STATUS %h before a trial", value));
+    apb_read(0, REG_NI_CNT + 16'(4 * NI_CMD_ERROR), value);
+    if (value != 0) fail($sformatf("cmd_error counter %0d before a trial", value));
+    if (irq[0] !== 1'b0) fail("irq high before a trial");
+  endtask
+
+  task automatic test_irq_same_edge();
+    longint unsigned handshake;
+    longint unsigned event_edge;
+    longint unsigned write_edge;
+    longint unsigned latency;
+    logic [31:0]     after;
+    bit              covered[2][3];
+    model.bad_cmd_bound = 20;
+    apb_write(0, IRQ_ENABLE_OFFSET, 32'(1) << IRQ_CMD_ERROR);
+    same_edge_clean();
+
+    // Calibration: the event's distance from the handshake, and irq falling with the clearing write
+    same_edge_trial(-1, 0, handshake, event_edge, write_edge, after);
+    if (handshake == 0 || event_edge == 0) begin
+      fail($sformatf("calibration: handshake at %0d, irq rose at %0d", handshake, event_edge));
+      return;
+    end
+    latency = event_edge - handshake;
+    $display("[%0d] cmd_error sets its bit %0d edges after the command handshake (edge %0d)",
+             cycle, latency, handshake);
+    @(posedge clk);
+    irq_rise_edge = cycle;
+    irq_fall_edge = 0;
+    edge_watch = 1;
+    apb_write(0, REG_IRQ_STATUS, 32'(1) << IRQ_CMD_ERROR);
+    write_edge = cycle;
+    repeat (5) @(posedge clk);
+    edge_watch = 0;
+    if (irq_fall_edge != write_edge)
+      fail($sformatf("irq fell after edge %0d, the clearing write ended at edge %0d", irq_fall_edge,
+                     write_edge));
+
+    // Writes ending from two edges before the event to two edges after it
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int distance = -2; distance <= 2; distance++) begin
+        int write_at;
+        bit expect_set;
+        same_edge_clean();
+        // The write's access phase ends two edges after it starts
+        write_at = int'(SAME_EDGE_PUSH) + 2 + int'(latency) + distance - 2;
+        same_edge_trial(write_at, kind == 1, handshake, event_edge, write_edge, after);
+        if (handshake == 0) begin
+          fail("command not taken in a trial");
+          continue;
+        end
+        if (event_edge != 0 && event_edge != handshake + latency)
+          fail($sformatf("cmd_error set %0d edges after the handshake, %0d in calibration",
+                         event_edge - handshake, latency));
+        event_edge = handshake + latency;
+        expect_set = write_edge <= event_edge;
+        $display("%s write at edge %0d, event at edge %0d: reads %h", kind == 1 ? "counter" :
+                 "IRQ_STATUS", write_edge, event_edge, after);
+        if (write_edge + 1 >= event_edge && write_edge <= event_edge + 1)
+          covered[kind][int'(write_edge + 1 - event_edge)] = 1;
+        if (kind == 0 && after != (expect_set ? 32'(1) << IRQ_CMD_ERROR : '0))
+          fail($sformatf("IRQ_STATUS %h after a clearing write at edge %0d and the event at edge %0d",
+                         after, write_edge, event_edge));
+        if (kind == 1 && after != (expect_set ? 32'd1 : 32'd0))
+          fail($sformatf("cmd_error counter %0d after a clearing write at edge %0d and the event at edge %0d",
+                         after, write_edge, event_edge));
+        if (kind == 0 && irq[0] !== expect_set)
+          fail($sformatf("irq %b after a clearing write at edge %0d and the event at edge %0d",
+                         irq[0], write_edge, event_edge));
+      end
+    end
+    foreach (covered[kind, k]) begin
+      if (!covered[kind][k])
+        fail($sformatf("no %s write ended %0d edges from the event", kind == 1 ? "counter" :
+                       "IRQ_STATUS", k - 1));
+    end
+    apb_write(0, REG_IRQ_STATUS, IRQ_ALL);
+    apb_write(0, IRQ_ENABLE_OFFSET, '0);
+    wait_finished(20000);
+  endtask
+
+  // LARGEST MESSAGE
+  // One message of 1 MiB each way at once, its buffers placed so that packets straddle 4 KB pages
+  // at both ends. With +adaptive or +rendezvous the nodes run in adaptive mode with the
+  // threshold +eager_max, and the message goes by rendezvous only above it.
+  localparam int unsigned LARGEST_LIMIT = 300000;  // cycles for both messages
+
+  task automatic test_msg_1m();
+    ck_ref_msg       m[NUM_NODES];
+    bit              adaptive;
+    longint unsigned start;
+    adaptive = $test$plusargs("rendezvous") || $test$plusargs("adaptive");
+    if (adaptive) enable_rendezvous();
+    start = cycle;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      m[n] = send(n, 0, MAX_MSG_BYTES, 48'h0001_0000_0F40 + 48'(n) * 48'h0100_0000,
+                  48'h0008_0000_07E0 + 48'(1 - n) * 48'h0100_0000);
+    end
+    wait_finished(LARGEST_LIMIT);
+    for (int n = 0; n < NUM_NODES; n++) begin
+      bit expect_rendezvous;
+      expect_rendezvous = adaptive && MAX_MSG_BYTES > eager_max;
+      if (m[n].rendezvous != expect_rendezvous)
+        fail($sformatf("%s sent %s", m[n].name(), m[n].rendezvous ? "by rendezvous" : "eager"));
+      if (!m[n].recv_done || m[n].recv_status != ST_OK)
+        fail($sformatf("%s has no OK receive completion", m[n].name()));
+      $display("%s %s: accepted in cycle %0d, send completion in cycle %0d, %0d cycles", m[n].name(),
+               m[n].rendezvous ? "by rendezvous" : "eager", m[n].accept_cycle, m[n].send_cycle,
+               m[n].send_cycle - m[n].accept_cycle);
+      check_zero_counters(n);
+    end
+  endtask
+
+  // RESERVED COMMAND BITS
+  // Bits 255:175 of a descriptor are reserved. Such a command is not among the refused ones, so
+  // it is sent as if they were zero, and no reserved header bit may show on a link. A command
+  // refused for another reason stays refused.
+  task automatic test_reserved_bits();
+    int unsigned lengths[8] = '{1, 32, 256, 257, 1000, 2048, 4096, 5000};
+    logic [80:0] patterns[4];
+    patterns[0] = '1;
+    patterns[1] = 81'd1;
+    patterns[2] = 81'd1 << 80;
+    patterns[3] = {17'($urandom()), $urandom(), $urandom()};
+    enable_rendezvous();
+    model.check_reserved = 1;
+    model.bad_cmd_bound = 20;
+    for (int k = 0; k < 8; k++) begin
+      for (int n = 0; n < NUM_NODES; n++) begin
+        ck_cmd_desc_t desc;
+        desc = '0;
+        desc.opcode = OP_PUT;
+        desc.conn = CONN_W'(k % 2);
+        desc.length = MSG_LEN_W'(lengths[k]);
+        desc.local_addr = ADDR_W'(allocate(next_source[n], lengths[k], 1));
+        desc.remote_addr = ADDR_W'(allocate(next_dest[peer_of(n, k % 2)], lengths[k], 1));
+        desc.rsvd = patterns[(k + n) % 4];
+        void'(send_raw(n, desc));
+      end
+    end
+    begin
+      ck_cmd_desc_t desc;
+      desc = host_desc(0, 64);
+      desc.local_addr[4:0] = 5'h08;
+      desc.rsvd = patterns[0];
+      void'(send_raw(0, desc));
+    end
+    wait_finished(40000);
+    check_counter(0, NI_CMD_ERROR, 1, 1, "cmd_error");
+    check_counter(1, NI_CMD_ERROR, 0, 0, "cmd_error");
+    for (int n = 0; n < NUM_NODES; n++) check_counter(n, NI_DROP_PKT, 0, 0, "drop_pkt");
+  endtask
+
+  // SHORT RESET PULSES
+  // rst_n of the victim is low for one or two edges in mid-traffic, with write bursts open. A
+  // command and a register read are offered from the edge that lowers rst_n, so both wait in the
+  // first cycle after it. Nothing may be taken before the internal release and the cycle after
+  // it, both must complete within six edges of rst_n rising, and the registers must be back at
+  // their reset values. Edge r1 is the first that samples rst_n high.
+  localparam int unsigned RELEASE_EDGES = 3;  // rst_n rising to the internal release
+  localparam int unsigned HELD_EDGES = 4;  // edges at which the command port and APB are held
+
+  bit              pulse_watch;
+  int              pulse_victim;
+  int unsigned     pulse_edges;  // edges sampling rst_n high since the pulse
+  longint unsigned pulse_release_edge;
+  longint unsigned pulse_cmd_edge;
+  longint unsigned pulse_apb_edge;
+
+  function automatic void pulse_check_port(input string what, input logic value,
+                                           input int unsigned edge_index);
+    if (value !== 1'b0)
+      fail($sformatf("node %0d %s is %b in the cycle ending at edge r%0d after a reset pulse",
+                     pulse_victim, what, value, edge_index));
+  endfunction
+
+  always @(posedge clk) begin
+    if (pulse_watch) begin
+      ck_cmd_req_t cmd_req;
+      ck_cmd_rsp_t cmd_rsp;
+      ck_cpl_req_t cpl_req;
+      ck_axi_req_t axi_req;
+      ck_apb_req_t apb_req;
+      ck_apb_rsp_t apb_rsp;
+      if (pulse_victim == 0) begin
+        cmd_req = u_node0.cmd_req;
+        cmd_rsp = u_node0.cmd_rsp;
+        cpl_req = u_node0.cpl_req;
+        axi_req = u_node0.axi_req;
+        apb_req = u_node0.apb_req;
+        apb_rsp = u_node0.apb_rsp;
+      end else begin
+        cmd_req = u_node1.cmd_req;
+        cmd_rsp = u_node1.cmd_rsp;
+        cpl_req = u_node1.cpl_req;
+        axi_req = u_node1.axi_req;
+        apb_req = u_node1.apb_req;
+        apb_rsp = u_node1.apb_rsp;
+      end
+      if (!node_rst_n[pulse_victim]) pulse_edges = 0;
+      else if (pulse_edges < 100) pulse_edges++;
+      if (pulse_edges == 1 && pulse_release_edge == 0) pulse_release_edge = cycle;
+      if (pulse_edges >= 1 && pulse_edges <= HELD_EDGES) begin
+        pulse_check_port("cmd_rsp.ready", cmd_rsp.ready, pulse_edges);
+        pulse_check_port("apb_rsp.pready", apb_rsp.pready, pulse_edges);
+      end
+      if (pulse_edges >= 1 && pulse_edges <= RELEASE_EDGES) begin
+        pulse_check_port("cpl_req.valid", cpl_req.valid, pulse_edges);
+        pulse_check_port("axi_req.aw_valid", axi_req.aw_valid, pulse_edges);
+        pulse_check_port("axi_req.w_valid", axi_req.w_valid, pulse_edges);
+        pulse_check_port("axi_req.ar_valid", axi_req.ar_valid, pulse_edges);
+        for (int l = 0; l < NUM_LINKS; l++)
+          pulse_check_port($sformatf("phy_tx[%0d].valid", l), phy_tx[pulse_victim][l].valid,
+                           pulse_edges);
+      end
+      if (node_rst_n[pulse_victim] && cmd_req.valid === 1'b1 && cmd_rsp.ready === 1'b1 &&
+          pulse_cmd_edge == 0)
+        pulse_cmd_edge = cycle;
+      if (node_rst_n[pulse_victim] && apb_req.psel === 1'b1 && apb_req.penable === 1'b1 &&
+          apb_rsp.pready === 1'b1 && pulse_apb_edge == 0)
+        pulse_apb_edge = cycle;
+    end
+  end
+
+  task automatic check_reset_values(input int n);
+    host_read_check(n, REG_NODE, '0, "NODE after a reset pulse");
+    host_read_check(n, REG_RING, 32'h0001_0101, "RING after a reset pulse");
+    host_read_check(n, REG_MODE, '0, "MODE after a reset pulse");
+    host_read_check(n, REG_EAGER_MAX, 32'd4096, "EAGER_MAX after a reset pulse");
+    host_read_check(n, REG_MSG_TIMEOUT, '0, "MSG_TIMEOUT after a reset pulse");
+    host_read_check(n, REG_LINK_ENABLE, '0, "LINK_ENABLE after a reset pulse");
+    host_read_check(n, IRQ_ENABLE_OFFSET, '0, "IRQ_ENABLE after a reset pulse");
+    host_read_check(n, REG_IRQ_STATUS, 32'(1) << IRQ_CMD_ERROR, "IRQ_STATUS after a reset pulse");
+    for (int conn = 0; conn < 2; conn++) begin
+      host_read_check(n, REG_SCONN_DST + 16'(8 * conn), '0, "SCONN_DST after a reset pulse");
+      host_read_check(n, REG_SCONN_CFG + 16'(8 * conn), '0, "SCONN_CFG after a reset pulse");
+      host_read_check(n, REG_RCONN_SRC + 16'(8 * conn), '0, "RCONN_SRC after a reset pulse");
+      host_read_check(n, REG_RCONN_CFG + 16'(8 * conn), '0, "RCONN_CFG after a reset pulse");
+    end
+    // The refused command offered at the pulse is counted
+    for (int c = 0; c < int'(NI_CNT_ROWS); c++) begin
+      host_read_check(n, REG_NI_CNT + 16'(4 * c), c == NI_CMD_ERROR ? 32'd1 : 32'd0,
+                      "interface counter after a reset pulse");
+    end
+    for (int l = 0; l < 2; l++)
+      host_read_check(n, REG_LINK_CNT + 16'(32 * l + 28), '0, "flit_tx after a reset pulse");
+  endtask
+
+  task automatic test_reset_pulse(input int victim, input int unsigned width);
+    logic [GEN_W-1:0] next_generation;
+    int               survivor;
+    next_generation = generation + 1'b1;
+    survivor = 1 - victim;
+    apb_write(victim, IRQ_ENABLE_OFFSET, IRQ_ALL);
+    apb_write(victim, REG_EAGER_MAX, 32'd1000);
+    fork
+      traffic(0, 100000, 0);
+      traffic(1, 100000, 0);
+      begin
+        repeat (3000 + $urandom_range(500, 0)) @(posedge clk);
+        sending_to[survivor][victim] = 0;
+        pushing[victim] = 0;
+        while (commands_waiting(survivor) != 0 || commands_waiting(victim) != 0) @(posedge clk);
+        for (int n = 0; n < NUM_NODES; n++) begin
+          if (n == 0) u_node0.u_mem.hold_write_responses(40);
+          else u_node1.u_mem.hold_write_responses(40);
+        end
+        repeat (20) @(posedge clk);
+
+        // The pulse, with a command and a read offered from its first edge
+        pulse_victim = victim;
+        pulse_edges = 0;
+        pulse_release_edge = 0;
+        pulse_cmd_edge = 0;
+        pulse_apb_edge = 0;
+        pulse_watch = 1;
+        model.reset_window = 1;
+        node_rst_n <= node_rst_n & ~(NUM_NODES'(1) << victim);
+        model.node_reset(victim);
+        begin
+          ck_cmd_desc_t desc;
+          desc = '0;
+          desc.opcode = OP_PUT;
+          desc.conn = CONN_W'(SPARE_CONN);
+          desc.length = MSG_LEN_W'(32);
+          desc.local_addr = ADDR_W'(48'h7000_0000);
+          desc.remote_addr = ADDR_W'(48'h7000_0000);
+          first_command[victim] = send_raw(victim, desc);
+        end
+        fork
+          begin
+            logic [31:0] id;
+            apb_read(victim, REG_ID, id);
+            if (id !== ID_VALUE)
+              fail($sformatf("node %0d ID reads %h right after a reset pulse", victim, id));
+          end
+        join_none
+        repeat (width) @(posedge clk);
+        node_rst_n <= node_rst_n | (NUM_NODES'(1) << victim);
+        $display("[%0d] node %0d reset for %0d edges", cycle, victim, width);
+        repeat (30) @(posedge clk);
+        pulse_watch = 0;
+        if (pulse_release_edge == 0) fail("rst_n never sampled high after the pulse");
+        if (pulse_cmd_edge == 0 || pulse_cmd_edge - pulse_release_edge > RELEASE_LIMIT - 1)
+          fail($sformatf("node %0d command taken at edge %0d, rst_n first sampled high at edge %0d",
+                         victim, pulse_cmd_edge, pulse_release_edge));
+        if (pulse_apb_edge == 0 || pulse_apb_edge - pulse_release_edge > RELEASE_LIMIT - 1)
+          fail($sformatf("node %0d read completed at edge %0d, rst_n first sampled high at edge %0d",
+                         victim, pulse_apb_edge, pulse_release_edge));
+        $display("node %0d after a %0d-edge reset: command taken at r%0d, read completed at r%0d",
+                 victim, width, pulse_cmd_edge - pulse_release_edge + 1,
+                 pulse_apb_edge - pulse_release_edge + 1);
+        check_reset_values(victim);
+        repeat (200) @(posedge clk);
+
+        // Back to traffic, as after a long reset
+        program_node(victim, next_generation);
+        fork
+          wait_links_up(0);
+          wait_links_up(1);
+        join
+        wait_sent_to(survivor, victim, 60000);
+        for (int conn = 0; conn < int'(num_conns); conn++) reset_conn(survivor, conn, next_generation);
+        fork
+          wait_links_up(0);
+          wait_links_up(1);
+        join
+        repeat (1500) @(posedge clk);
+        model.reset_window = 0;
+        sending_to[survivor][victim] = 1;
+        pushing[victim] = 1;
+        fork
+          traffic(victim, num_messages, 0);
+        join_none
+        repeat (8000) @(posedge clk);
+        pushing[0] = 0;
+        pushing[1] = 0;
+      end
+    join
+    wait_finished(150000);
+    check_first_command(victim);
+  endtask
+
+  task automatic test_reset_pulse_args();
+    int unsigned victim;
+    int unsigned width;
+    if (!$value$plusargs("victim=%d", victim)) victim = 1;
+    if (!$value$plusargs("pulse=%d", width)) width = 1;
+    test_reset_pulse(int'(victim), width);
+  endtask
+
+  // RECEIVE TIMEOUT AGAINST HELD WRITE RESPONSES
+  // A one-burst message from node 0 to node 1, whose write response node 1's memory holds. The
+  // receive timer last restarts at the burst's AW handshake, in cycle T, and the message is
+  // complete only if its response is taken in cycle T + MSG_TIMEOUT or earlier. The response is
+  // taken in exactly that cycle, or one later. Cycles are named by the edge that ends them.
+  localparam int unsigned RX_TIMEOUT_CYCLES = 300;  // MSG_TIMEOUT of the receiver
+  localparam int unsigned RX_COMPLETION_DELAY = 5;  // cycles from T + MSG_TIMEOUT to the TIMEOUT record
+
+  task automatic test_rx_timeout_response(input bit late);
+    ck_ref_msg       m;
+    longint unsigned bursts;
+    longint unsigned aw_cycle;
+    longint unsigned target;
+    longint unsigned remote;
+    longint unsigned start;
+    apb_write(1, REG_MSG_TIMEOUT, 32'(RX_TIMEOUT_CYCLES));
+    apb_write(0, REG_MSG_TIMEOUT, 32'(4 * RX_TIMEOUT_CYCLES));
+    for (int n = 0; n < NUM_NODES; n++) begin
+      apb_write(n, IRQ_ENABLE_OFFSET, IRQ_ALL);
+      clear_irq(n);
+    end
+
+    u_node1.u_mem.hold_write_responses_until('1);
+    bursts = u_node1.u_mem.write_bursts;
+    remote = ((next_dest[1] + 4095) & ~longint'(4095));
+    next_dest[1] = remote + 4096;
+    m = send(0, 0, PACKET_BYTES, 0, remote);
+    if (late) m.free = 1;
+    start = cycle;
+    while (u_node1.u_mem.write_bursts == bursts && cycle - start < 2000) @(posedge clk);
+    aw_cycle = u_node1.u_mem.last_aw_cycle;
+    target = aw_cycle + RX_TIMEOUT_CYCLES + (late ? 1 : 0);
+    // A response shown from the edge that ends cycle c is taken in cycle c + 1
+    u_node1.u_mem.hold_write_responses_until(target - 1);
+    $display("[%0d] AW in cycle %0d, response to be taken in cycle %0d", u_node1.u_mem.cycle,
+             aw_cycle, target);
+
+    wait_send_completion(m, 8 * RX_TIMEOUT_CYCLES);
+    start = cycle;
+    while (!m.recv_done && cycle - start < 2000) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (u_node1.u_mem.write_bursts != bursts + 1)
+      fail($sformatf("%0d write bursts for a one-burst message", u_node1.u_mem.write_bursts - bursts));
+    if (u_node1.u_mem.last_response_cycle != target)
+      fail($sformatf("write response taken in cycle %0d, not in cycle %0d", u_node1.u_mem.last_response_cycle,
+                     target));
+    if (late) begin
+      if (!m.recv_done || m.recv_status != ST_TIMEOUT)
+        fail($sformatf("%s: receive completion %0d with status %s, expected TIMEOUT", m.name(),
+                       m.recv_done, m.recv_done ? m.recv_status.name() : "-"));
+      else if (m.recv_cycle != aw_cycle + RX_TIMEOUT_CYCLES + RX_COMPLETION_DELAY)
+        fail($sformatf("%s: TIMEOUT record taken in cycle %0d, expected in cycle %0d", m.name(),
+                       m.recv_cycle, aw_cycle + RX_TIMEOUT_CYCLES + RX_COMPLETION_DELAY));
+      if (m.send_done && m.send_status != ST_TIMEOUT)
+        fail($sformatf("%s completed with %s at the sender, expected TIMEOUT", m.name(),
+                       m.send_status.name()));
+      if (m.response_seen) fail($sformatf("%s answered after its receive timeout", m.name()));
+      if (m.recv_done)
+        $display("%s: TIMEOUT record taken %0d cycles after the timer expired", m.name(),
+                 m.recv_cycle - aw_cycle - RX_TIMEOUT_CYCLES);
+      check_counter(1, NI_RX_TIMEOUT, 1, 1, "rx_timeout");
+      check_counter(0, NI_TX_TIMEOUT, 1, 1, "tx_timeout");
+      check_irq(1, 32'(1) << IRQ_RX_TIMEOUT, IRQ_ALL, "rx_timeout");
+      check_irq(0, 32'(1) << IRQ_TX_TIMEOUT, IRQ_ALL, "tx_timeout without ACK");
+    end else begin
+      if (!m.recv_done || m.recv_status != ST_OK || !m.send_done || m.send_status != ST_OK)
+        fail($sformatf("%s: completions %s and %s, expected OK at both ends", m.name(),
+                       m.recv_done ? m.recv_status.name() : "none",
+                       m.send_done ? m.send_status.name() : "none"));
+      check_counter(1, NI_RX_TIMEOUT, 0, 0, "rx_timeout");
+      check_counter(0, NI_TX_TIMEOUT, 0, 0, "tx_timeout");
+      check_irq(1, '0, IRQ_ALL, "response in the last cycle");
+      check_irq(0, '0, IRQ_ALL, "response in the last cycle, at the sender");
+    end
+    for (int n = 0; n < NUM_NODES; n++) begin
+      clear_irq(n);
+      apb_write(n, IRQ_ENABLE_OFFSET, '0);
+      apb_write(n, REG_MSG_TIMEOUT, '0);
+    end
+
+    // The connection carries on
+    for (int k = 0; k < 4; k++) void'(send(k % 2, 0, 64 + 300 * k));
+    wait_finished(20000);
+  endtask
