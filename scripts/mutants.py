@@ -10,11 +10,13 @@ import collections
 import concurrent.futures
 import csv
 import glob
+import json
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 
 import run_tests
 
@@ -281,17 +283,20 @@ def proof(row):
     return None
 
 
-def side(cores, name, command):
-    """Runs one command of .ci/run on the same cores as the tests, ahead of them. NAME:N asks
-    for N cores. Its output goes to build/ci/NAME.log and its exit code is returned."""
+def side(session, name, command):
+    """Runs one command of .ci/run on the same cores as the tests. NAME:N asks for N cores. A
+    command of known length starts in order of it among the builds and tests, and any other
+    ahead of them. Its output goes to build/ci/NAME.log; returns its exit code and seconds."""
     name, _, count = name.partition(":")
     log = os.path.join(ROOT, "build", "ci", name + ".log")
     os.makedirs(os.path.dirname(log), exist_ok=True)
-    with cores.take(int(count or 1), int(count or 1), priority=float("inf")) as granted:
+    priority = session.durations.get("side " + name, float("inf"))
+    with session.cores.take(int(count or 1), int(count or 1), priority) as granted:
+        begin = time.time()
         with open(log, "w") as handle:
             result = subprocess.run(command, shell=True, cwd=ROOT, stdout=handle,
                                     stderr=subprocess.STDOUT, env=dict(os.environ, JOBS=str(granted)))
-    return result.returncode
+    return result.returncode, time.time() - begin
 
 
 def run(ids, jobs, with_tests, also=()):
@@ -307,16 +312,24 @@ def run(ids, jobs, with_tests, also=()):
         # Without the tests, the benches of the last make test serve as the baseline.
         session = run_tests.Session(run_tests.Cores(jobs), pool, 900, keep_builds=not with_tests,
                                     xfail_limit=run_tests.XFAIL_LIMIT)
-        sides = {name: pool.submit(side, session.cores, name, command)
+        sides = {name: pool.submit(side, session, name, command)
                  for name, command in (entry.split("=", 1) for entry in also)}
         baseline = run_tests.start(session, list(tests.values())) if with_tests else {}
         outcomes = [pool.submit(run_one, session, row, tests, baseline) for row in rows]
         if with_tests:
             tests_failed = run_tests.report(list(tests.values()), baseline, session)
         outcomes = [future.result() for future in outcomes]
+        seconds = {}
         for name, future in sides.items():
             name = name.partition(":")[0]
-            print(f"{name} exited with {future.result()}, output in build/ci/{name}.log")
+            code, seconds["side " + name] = future.result()
+            print(f"{name} exited with {code}, output in build/ci/{name}.log")
+    if seconds and os.path.exists(run_tests.DURATIONS):
+        with open(run_tests.DURATIONS) as handle:
+            durations = json.load(handle)
+        durations.update({name: round(value, 1) for name, value in seconds.items()})
+        with open(run_tests.DURATIONS, "w") as handle:
+            json.dump(durations, handle, indent=1, sort_keys=True)
 
     # A survivor passes where a proof in make formal shows it equivalent, or on one of at most
     # two waivers.
@@ -409,7 +422,7 @@ def main():
                         "run one against several tests, or write a copy with one applied")
     parser.add_argument("ids", nargs="*", help="rows to run, all when none are given; for find "
                         "and apply one row, and for apply the folder of the copy after it")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=run_tests.CORES)
     parser.add_argument("--with-tests", action="store_true",
                         help="also run every test, on the same cores, as the baseline")
     parser.add_argument("--tests", default="", help="with find, a regular expression on test names")

@@ -34,9 +34,14 @@ COVERAGE = ["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f"]
 # unless a folder's build.flags asks for it (its -MAKEFLAGS come later and win).
 MAKE_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 DURATIONS = os.path.join(ROOT, "build", "sim", "durations.json")
+# The durations of a two-core CI run, copied from build/sim/durations.json, so that a fresh clone
+# also starts its longest work first
+SEED_DURATIONS = os.path.join(ROOT, "dv", "durations.json")
 # A known failure that hangs would hold its cores to the wall-clock limit. The slowest known
 # failure that ends by itself takes under a minute.
 XFAIL_LIMIT = 180
+# The cores this process may run on, which taskset and container limits lower below os.cpu_count
+CORES = len(os.sched_getaffinity(0))
 
 
 class Cores:
@@ -268,9 +273,10 @@ class Session:
         self.build_seconds = {}
         self.lock = threading.Lock()
         self.durations = {}
-        if os.path.exists(DURATIONS):
-            with open(DURATIONS) as handle:
-                self.durations = json.load(handle)
+        for path in (SEED_DURATIONS, DURATIONS):
+            if os.path.exists(path):
+                with open(path) as handle:
+                    self.durations.update(json.load(handle))
 
     # EXPECTED LENGTHS
     def build_estimate(self, bench):
@@ -532,7 +538,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", default="", help="regular expression on test names")
     parser.add_argument("--list", help="one list file instead of dv/*/tests.list")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=CORES)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--xfail-limit", type=int, default=XFAIL_LIMIT,
                         help="seconds after which a row marked xfail is stopped")
