@@ -7,7 +7,7 @@ BUILD := build
 TESTS ?=
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(FILELIST)
 
-.PHONY: all lint test coverage elab formal mutants mutants-draw model synth power pnr gate gate-test gate-reset torus clean
+.PHONY: all lint test coverage elab formal formal-targets mutants mutants-draw model synth power pnr gate gate-test gate-reset torus clean
 
 all: lint elab test
 
@@ -189,17 +189,23 @@ $(POWER)/sim/sim: $(POWER_SOURCES)
 	  > $(POWER)/build.log 2>&1 || (tail -20 $(POWER)/build.log; false)
 
 # FORMAL
-# The proofs of dv/formal, three at a time, each task named file.task, and the equivalence of
+# The proofs of dv/formal, one per core, each task named file.task, and the equivalence of
 # planted faults M21 (k-induction, with a cover that shows the two copies differ) and M06. A task passes
-# only when sby reports PASS, so a failed, undecided or broken proof fails the target.
-FORMAL_TASKS := ck_link.bmc ck_link.cover ck_eject.bmc ck_eject.cover ck_ibuf.slots ck_ibuf.flits \
-  ck_ibuf.cover ck_swalloc.prove ck_swalloc.cover ck_swalloc_bound.prove ck_swalloc_bound.cover \
-  ck_vcalloc.bmc ck_vcalloc.cover ck_escape_ring.prove ck_escape_ring.cover
-FORMAL_JOBS ?= 3
+# only when sby reports PASS, so a failed, undecided or broken proof fails the target. The
+# longest tasks come first, so that the last to finish are short.
+FORMAL_TASKS := ck_swalloc_bound.prove ck_link.bmc ck_swalloc.cover ck_swalloc.prove ck_eject.cover \
+  ck_eject.bmc ck_link.cover ck_vcalloc.bmc ck_swalloc_bound.cover ck_vcalloc.cover ck_ibuf.flits \
+  ck_ibuf.slots ck_ibuf.cover ck_escape_ring.prove ck_escape_ring.cover
+FORMAL_TARGETS := $(addprefix formal-,$(word 1,$(FORMAL_TASKS)) esc_enter $(wordlist 2,99,$(FORMAL_TASKS)) nak_reset)
+FORMAL_JOBS ?= $(or $(JOBS),$(shell nproc))
 
 formal:
 	mkdir -p $(BUILD)/formal
-	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -k $(addprefix formal-,$(FORMAL_TASKS) nak_reset esc_enter)
+	$(MAKE) --no-print-directory -j $(FORMAL_JOBS) -k $(FORMAL_TARGETS)
+
+# The task targets, longest first, for a runner that schedules them itself
+formal-targets:
+	@echo $(FORMAL_TARGETS)
 
 formal-nak_reset:
 	set -o pipefail; sby -f --prefix $(BUILD)/formal/nak_reset dv/link_unit/nak_reset.sby \
