@@ -1,3 +1,4 @@
+dv/cover/testbench.vlt
 dv/cover/ck_cover_router.sv
 dv/cover/ck_cover_link.sv
 dv/cover/ck_cover_link_rx.sv
