@@ -44,6 +44,7 @@ OPERATORS = [
     ("drop_invert", r"~(?=[A-Za-z_(])", ""),
 ]
 MAX_WAIVERS = 2
+SECONDS = {}  # build and run time of each row, without the wait for cores
 CONTROL = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||\bvalid\b|\bready\b|grant|state|_n\b")
 
 
@@ -250,9 +251,10 @@ def run_one(session, row, tests, baseline, names=None):
             outcomes[name] = "baseline build failed"
             continue
         if bench not in binaries:
-            binaries[bench] = run_tests.build(session.cores, copy, bench,
-                                              base=run_tests.bench_dir(ROOT, bench),
-                                              priority=priority + session.build_estimate(bench))[0]
+            binaries[bench], _, busy = run_tests.build(
+                session.cores, copy, bench, base=run_tests.bench_dir(ROOT, bench),
+                priority=priority + session.build_estimate(bench))
+            SECONDS[row["id"]] = SECONDS.get(row["id"], 0.0) + busy
         if binaries[bench] is None:
             outcomes[name] = "build failed"
             continue
@@ -268,6 +270,7 @@ def run_one(session, row, tests, baseline, names=None):
         elif name in session.durations:
             timeout = max(120, 5 * session.durations[name])
         result = run_tests.run_test(session.cores, copy, test, binaries[bench], timeout, priority)
+        SECONDS[row["id"]] = SECONDS.get(row["id"], 0.0) + result["seconds"]
         if result["timeout"]:
             outcomes[name] = "wall-clock timeout"
         else:
@@ -352,7 +355,8 @@ def run(ids, jobs, with_tests, also=()):
             note += f" (known issue: {row['open']})"
         else:
             failed += 1
-        print(f"{row['id']} {row['unit']:10} {row['file']}:{row['line']} {outcome}{note}")
+        print(f"{row['id']} {row['unit']:10} {row['file']}:{row['line']} {outcome}{note} "
+              f"({SECONDS.get(row['id'], 0):.0f} s)")
 
     # Moved lines are written back, so the table follows the design.
     if any(moved and not moved.startswith(("line gone", "ambiguous")) for _, moved in outcomes):
