@@ -40,6 +40,8 @@ SEED_DURATIONS = os.path.join(ROOT, "dv", "durations.json")
 # A known failure that hangs would hold its cores to the wall-clock limit. The slowest known
 # failure that ends by itself takes under a minute.
 XFAIL_LIMIT = 180
+HIERARCHICAL = {}  # a lock per folder, so that one hierarchical build of it runs at a time
+HIERARCHICAL_LOCK = threading.Lock()
 # The cores this process may run on, which taskset and container limits lower below os.cpu_count
 CORES = len(os.sched_getaffinity(0))
 
@@ -182,10 +184,14 @@ def build(cores, root, bench, base=None, priority=0.0):
         # A hierarchical build verilates its blocks first, one at a time, and then compiles them
         # in parallel. Verilator's own --build runs that makefile with -j, where the rule that
         # verilates a block has two targets and can start twice at once, and the two runs then
-        # write the same headers while they are compiled.
+        # write the same headers while they are compiled. The benches of one folder share their
+        # blocks' C++, so they build one at a time, and a later one takes the block objects from
+        # ccache where CI sets OBJCACHE.
         if "--hierarchical" in flags:
             hier = ["make", "-C", obj, "-f", f"V{top}_hier.mk", *make]
-            with cores.take(1, 2, priority):
+            with HIERARCHICAL_LOCK:
+                folder_lock = HIERARCHICAL.setdefault((root, folder), threading.Lock())
+            with folder_lock, cores.take(1, 2, priority):
                 begin = time.time()
                 result = subprocess.run(verilate, cwd=root, stdout=handle,
                                         stderr=subprocess.STDOUT)
