@@ -343,10 +343,16 @@ def all_tests(pattern=""):
 
 
 def start(session, tests):
-    """Queues the builds, the longest chain of build and test first, then the tests."""
-    chains = collections.defaultdict(float)
+    """Queues the builds, the longest chain of build and test first, then the tests. The tests
+    of a bench take their longest one, or their sum spread over all cores where that is longer,
+    so that on few cores the benches with the most tests build first."""
+    longest = collections.defaultdict(float)
+    total = collections.defaultdict(float)
     for test in tests:
-        chains[test["bench"]] = max(chains[test["bench"]], session.test_estimate(test))
+        estimate = session.test_estimate(test)
+        longest[test["bench"]] = max(longest[test["bench"]], estimate)
+        total[test["bench"]] += estimate
+    chains = {bench: max(longest[bench], total[bench] / session.cores.count) for bench in longest}
     for bench in sorted(chains, key=lambda bench: -chains[bench] - session.build_estimate(bench)):
         with session.lock:
             if bench not in session.builds:
