@@ -34,9 +34,16 @@ COVERAGE = ["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f"]
 # unless a folder's build.flags asks for it (its -MAKEFLAGS come later and win).
 MAKE_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 DURATIONS = os.path.join(ROOT, "build", "sim", "durations.json")
+# The durations of a two-core CI run, copied from build/sim/durations.json, so that a fresh clone
+# also starts its longest work first
+SEED_DURATIONS = os.path.join(ROOT, "dv", "durations.json")
 # A known failure that hangs would hold its cores to the wall-clock limit. The slowest known
 # failure that ends by itself takes under a minute.
 XFAIL_LIMIT = 180
+HIERARCHICAL = {}  # a lock per folder, so that one hierarchical build of it runs at a time
+HIERARCHICAL_LOCK = threading.Lock()
+# The cores this process may run on, which taskset and container limits lower below os.cpu_count
+CORES = len(os.sched_getaffinity(0))
 
 
 class Cores:
@@ -177,10 +184,14 @@ def build(cores, root, bench, base=None, priority=0.0):
         # A hierarchical build verilates its blocks first, one at a time, and then compiles them
         # in parallel. Verilator's own --build runs that makefile with -j, where the rule that
         # verilates a block has two targets and can start twice at once, and the two runs then
-        # write the same headers while they are compiled.
+        # write the same headers while they are compiled. The benches of one folder share their
+        # blocks' C++, so they build one at a time, and a later one takes the block objects from
+        # ccache where CI sets OBJCACHE.
         if "--hierarchical" in flags:
             hier = ["make", "-C", obj, "-f", f"V{top}_hier.mk", *make]
-            with cores.take(1, 2, priority):
+            with HIERARCHICAL_LOCK:
+                folder_lock = HIERARCHICAL.setdefault((root, folder), threading.Lock())
+            with folder_lock, cores.take(1, 2, priority):
                 begin = time.time()
                 result = subprocess.run(verilate, cwd=root, stdout=handle,
                                         stderr=subprocess.STDOUT)
@@ -268,9 +279,10 @@ class Session:
         self.build_seconds = {}
         self.lock = threading.Lock()
         self.durations = {}
-        if os.path.exists(DURATIONS):
-            with open(DURATIONS) as handle:
-                self.durations = json.load(handle)
+        for path in (SEED_DURATIONS, DURATIONS):
+            if os.path.exists(path):
+                with open(path) as handle:
+                    self.durations.update(json.load(handle))
 
     # EXPECTED LENGTHS
     def build_estimate(self, bench):
@@ -331,10 +343,16 @@ def all_tests(pattern=""):
 
 
 def start(session, tests):
-    """Queues the builds, the longest chain of build and test first, then the tests."""
-    chains = collections.defaultdict(float)
+    """Queues the builds, the longest chain of build and test first, then the tests. The tests
+    of a bench take their longest one, or their sum spread over all cores where that is longer,
+    so that on few cores the benches with the most tests build first."""
+    longest = collections.defaultdict(float)
+    total = collections.defaultdict(float)
     for test in tests:
-        chains[test["bench"]] = max(chains[test["bench"]], session.test_estimate(test))
+        estimate = session.test_estimate(test)
+        longest[test["bench"]] = max(longest[test["bench"]], estimate)
+        total[test["bench"]] += estimate
+    chains = {bench: max(longest[bench], total[bench] / session.cores.count) for bench in longest}
     for bench in sorted(chains, key=lambda bench: -chains[bench] - session.build_estimate(bench)):
         with session.lock:
             if bench not in session.builds:
@@ -532,7 +550,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", default="", help="regular expression on test names")
     parser.add_argument("--list", help="one list file instead of dv/*/tests.list")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=CORES)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--xfail-limit", type=int, default=XFAIL_LIMIT,
                         help="seconds after which a row marked xfail is stopped")
