@@ -7,6 +7,19 @@ link_design ck_icn
 read_sdc $env(SDC_FILE)
 source [file join [file dirname [info script]] units.tcl]
 
+# CLOCK NETWORK SLEW
+# OpenSTA caps the toggle rate of a pin at one per slew from delay calculation. Before placement
+# a clock gate drives every flop of its unit on one unbuffered net, with a slew of several ns, so
+# the cap cut the clock rate of gated flops by up to two thirds and made it depend on the gate's
+# drive. The clock is ideal here, so its whole network gets the ideal clock's zero slew.
+set clock_loads [get_pins -hierarchical -filter "is_clock == 1"]
+set_assigned_transition 0 $clock_loads
+set clock_drivers [get_pins -quiet -of_objects [get_nets -quiet -of_objects $clock_loads] \
+  -filter "direction == output"]
+if {[llength $clock_drivers] > 0} {
+  set_assigned_transition 0 $clock_drivers
+}
+
 set period [sta::time_ui_sta [get_property [get_clocks clk] period]]
 set registers [all_registers -cells]
 array set is_register {}
@@ -271,13 +284,50 @@ foreach {name file} $env(ACTIVITY) {
       lappend unannotated($name) $cell
     }
   }
-  foreach port [all_inputs -no_clocks] {
+  set ports_found 0
+  set ports [all_inputs -no_clocks]
+  foreach port $ports {
     set port_name [get_full_name $port]
     if {[info exists signal($port_name)]} {
       lassign $signal($port_name) activity duty
       set_power_activity -input_ports [list $port_name] -activity $activity -duty $duty
+      incr ports_found
     }
   }
+  puts [format "Input ports annotated from simulation: %d of %d" $ports_found [llength $ports]]
+
+  # A clock gate's output takes the simulated rate of the wrapper's gated clock. OpenSTA would
+  # derive it from the probability of the enable, which treats the terms of the enable as
+  # independent. Gates where the two differ by more than 1 % of the free clock are listed.
+  set gate_mismatch($name) {}
+  set gate_pins {}
+  foreach gate [get_cells -hierarchical -filter "ref_name =~ ICG*"] {
+    set wrapper [rtl_name $gate]
+    regsub {\.u_icg$} $wrapper "" wrapper
+    set output [get_pins -of_objects $gate -filter "direction == output"]
+    if {[info exists signal($wrapper.gated_clk)]} {
+      lappend gate_pins [list $output $wrapper]
+    }
+  }
+  foreach entry $gate_pins {
+    lassign $entry output wrapper
+    lassign $signal($wrapper.gated_clk) activity duty
+    sta::unset_power_pin_activity $output
+  }
+  foreach entry $gate_pins {
+    lassign $entry output wrapper
+    lassign $signal($wrapper.gated_clk) activity duty
+    set derived [expr {[lindex [get_property $output activity] 0] * $period}]
+    if {abs($derived - $activity) > 0.02} {
+      lappend gate_mismatch($name) [format "%-50s %6.3f %6.3f" $wrapper $derived $activity]
+    }
+  }
+  foreach entry $gate_pins {
+    lassign $entry output wrapper
+    sta::set_power_pin_activity $output \
+      [expr {[lindex $signal($wrapper.gated_clk) 0] / $period}] [lindex $signal($wrapper.gated_clk) 1]
+  }
+  puts [format "Clock gate outputs annotated from simulation: %d" [llength $gate_pins]]
   set rate($name) [expr {100.0 * $found / max(1, [llength $registers])}]
   puts [format "Register outputs annotated from simulation: %d of %d (%.1f%%)" $found \
     [llength $registers] $rate($name)]
@@ -396,6 +446,14 @@ puts "\nRegisters without simulated activity, at OpenSTA's default activity:"
 foreach name {load idle} {
   puts [format "%-6s %d registers, %s mW in the registers themselves" $name \
     [llength $unannotated($name)] [milliwatts $default_power($name)]]
+}
+
+puts "\nClock gates whose rate from the enable differs from the simulation (toggles per cycle):"
+foreach name {load idle} {
+  puts [format "%-6s %d gates" $name [llength $gate_mismatch($name)]]
+  foreach line $gate_mismatch($name) {
+    puts "  $line"
+  }
 }
 
 puts "\nLargest idle contributors (mW): registers and macros by signal, other cells by instance"
