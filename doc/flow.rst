@@ -147,8 +147,14 @@ We note some limits of the unit runs:
   repair only, both cells on the same placement) the x4 cell took the worst hold slack before
   repair from -44 ps to -29 ps and its total from -6.8 ns to -2.4 ns, cut the hold buffers from
   1,029 to 898 and raised the worst setup slack from +628 ps to +743 ps. No full layout has been
-  run with the x4 cell. A wrapper that gates the free-running clock once, with the unit's enable
-  and the access combined, would remove the second gate.
+  run with the x4 cell.
+- From ``b75dd2b`` on, ``ck_ram_1rw`` gates the free-running clock once, with the unit's clock
+  enable and the access combined, so every macro is one gate from the clock root, as the unit's
+  flops are. Each unit with a macro (``ck_ibuf``, ``ck_link_tx``, ``ck_inject_stage`` through
+  ``ck_inject``, ``ck_eject_msg`` through ``ck_eject``) has a ``free_clk`` port and a ``clk_on``
+  port (the enable of the gate of its ``clk``). A unit laid out alone then has two clock ports,
+  and ``syn/constraints.sdc`` defines the clock on both. No layout has been run on this design
+  yet, so the hold repair it saves is not measured.
 
 Results
 ~~~~~~~
@@ -555,6 +561,41 @@ would be estimated from a default.
 
 We note that the fake SRAM libraries charge a fixed energy on every clock edge of a macro,
 whether it is enabled or not, so an idle macro draws power until its clock is gated.
+
+Clock network
+~~~~~~~~~~~~~
+
+OpenSTA caps the toggle rate of every pin at one toggle per slew, with the slew from its delay
+calculation. Before placement a clock gate drives all the flops of its unit on one unbuffered
+net, so the gated clock nets had slews of several nanoseconds, and the cap cut the clock rate of
+the gated flops. We measured this on a netlist of one gate driving 1,000 ``DFFHQNx1`` flops,
+with the enable always high and the same libraries and clock as ``make power``:
+
+=========  =========  ============================  ========
+gate cell  net slew   toggles per ns at the flops   power
+=========  =========  ============================  ========
+``ICGx1``  6,291 ps   0.26                          0.151 mW
+``ICGx4``  1,590 ps   0.72 (not capped)             0.414 mW
+either     0 ps, set  0.72                          0.414 mW
+=========  =========  ============================  ========
+
+This is why the load figure rose from 20.30 mW to 27.58 mW when ``ck_clock_gate`` moved to the x4
+cell. The RTL between those two runs differs only in ``ck_clock_gate``, ``ck_pwr`` and
+``ck_csr``, and the last two added clock gates, which can only lower the power. The earlier
+figure undercounted the clock power of every gated flop, and the later one still does for a gate
+whose net is slow enough, so neither is a clean figure. The per-unit split of the rise was not
+measured, because the per-unit figures of the earlier run were not kept and its netlist was not
+rebuilt. ``syn/power.tcl`` now sets a slew of zero, that of the ideal clock, on every pin of the
+clock network, so the figure no longer depends on the gate's drive. Its load figure should be at
+or above 27.58 mW.
+
+OpenSTA derives a clock gate's output rate from the probability that its enable is high, which
+it propagates through the enable's logic with every input taken as independent, and it adds
+half the enable's own toggle rate. ``syn/power.tcl`` therefore annotates every clock gate output
+with the simulated rate of the ``gated_clk`` of its wrapper, and lists, for each case, the gates
+whose derived rate differs from the simulated one by more than 1 % of the free clock. The report
+also gives the number of input ports annotated, because an input port without simulated
+activity gets OpenSTA's default of a 0.5 duty, which opens any gate whose enable it reaches.
 
 Tests and planted faults
 ------------------------

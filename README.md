@@ -238,14 +238,30 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   macros (0.77 mW), the 2 staging macros of `ck_inject` (0.26 mW) and the input buffers' logic
   (0.24 mW). The router event register of `ck_csr` (24 flops) still runs on the free clock,
   because the router's events arrive too late in the cycle to form a gate enable.
+  - The load figure rose from 20.30 mW (the run with the x1 clock gate cell) to 27.58 mW because
+    OpenSTA caps a pin's toggle rate at one per slew. An x1 gate driving a unit's unbuffered
+    flops has a slew of several ns, and its flops were counted at as little as a third of the
+    clock rate (Power, Clock network, in the flow notes, measured on a test netlist). The
+    per-unit split of the rise was not measured. `syn/power.tcl` now gives the ideal clock
+    network zero slew, which has not yet run on the whole netlist: the synthesis of `c2c0ccf`
+    was still mapping after 90 minutes.
   - OpenSTA finds the clock running at idle at 23.8 % of the output units' flops, while in the
-    simulation every output unit's clock gate is closed over the idle window. The cause was not
-    found. The earlier run of the design with the x1 clock gate cell gave 20.30 mW at load and
-    5.78 mW idle; the per-unit figures of that run were not kept, so the rise was not traced.
-  - 256 registers (`u_inject.u_msg.entry_mark` and `u_eject.u_msg.u_release.r1_kind_q`) have no
-    signal of the same name in the simulation and keep OpenSTA's default activity. Their own
-    power is 0.01 mW, but the logic they drive is timed as if they toggled, which may explain
-    the 0.22 mW of the send side's credit logic at idle.
+    simulation every output unit's clock gate is closed over the idle window. The cause is not
+    confirmed on the netlist. OpenSTA derives a gate's rate from the propagated probability of
+    its enable, so an enable input without simulated activity opens the gate in its model.
+    `syn/power.tcl` now annotates every gate output with the simulated gated clock and lists
+    the gates where the two differ, which has not yet run on the whole netlist.
+  - 256 registers keep OpenSTA's default activity. Yosys's FSM pass re-encodes
+    `u_eject.u_msg.u_release.r1_kind_q` as six one-hot bits, which have no simulated
+    counterpart (the simulation has the three-bit code), and `u_inject.u_msg.entry_mark` is kept
+    as a Yosys memory until its mapping to flops. The first needs an `fsm_encoding` of `none`,
+    as the link's power state has, and the second is not mapped yet. Their own power is
+    0.01 mW, but the 0.22 mW of the send side's credit logic at idle may come from the logic
+    they drive.
+- Each SRAM macro is clocked through one gate from the free clock since `b75dd2b`. No layout,
+  gate-level run or `make power` has been run on that design, and a unit netlist made before it
+  (`ck_ibuf`, `ck_link`) lacks the new `free_clk` and `clk_on` ports, so `make gate-test` needs
+  those netlists synthesized again.
 - The 4 x 4 x 2 torus accepts 48.0 % of bisection capacity at full offered load against the target
   of 55 % (`make torus`, 190,000 cycles, this design). One AXI read and one write beat per cycle
   per node cap this message mix at 58.9 %, and the nodes read in only 81.6 % of cycles. The
