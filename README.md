@@ -259,9 +259,8 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     0.01 mW, but the 0.22 mW of the send side's credit logic at idle may come from the logic
     they drive.
 - Each SRAM macro is clocked through one gate from the free clock since `b75dd2b`. No layout,
-  gate-level run or `make power` has been run on that design, and a unit netlist made before it
-  (`ck_ibuf`, `ck_link`) lacks the new `free_clk` and `clk_on` ports, so `make gate-test` needs
-  those netlists synthesized again.
+  gate-level run or `make power` has been run on that design, and a `ck_ibuf` netlist made before
+  it lacks the new `free_clk` and `clk_on` ports, so `make gate-test` needs it synthesized again.
 - The 4 x 4 x 2 torus accepts 48.0 % of bisection capacity at full offered load against the target
   of 55 % (`make torus`, 190,000 cycles, this design). One AXI read and one write beat per cycle
   per node cap this message mix at 58.9 %, and the nodes read in only 81.6 % of cycles. The
