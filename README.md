@@ -244,7 +244,7 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     clock rate (Power, Clock network, in the flow notes, measured on a test netlist). The
     per-unit split of the rise was not measured. `syn/power.tcl` now gives the ideal clock
     network zero slew, which has not yet run on the whole netlist: the synthesis of `c2c0ccf`
-    was still mapping after 90 minutes.
+    was still in technology mapping after two hours on the shared machine.
   - OpenSTA finds the clock running at idle at 23.8 % of the output units' flops, while in the
     simulation every output unit's clock gate is closed over the idle window. The cause is not
     confirmed on the netlist. OpenSTA derives a gate's rate from the propagated probability of
