@@ -252,10 +252,12 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     `syn/power.tcl` now annotates every gate output with the simulated gated clock and lists
     the gates where the two differ, which has not yet run on the whole netlist.
   - 256 registers keep OpenSTA's default activity. Yosys's FSM pass re-encodes
-    `u_eject.u_msg.u_release.r1_kind_q` as six one-hot bits, which have no simulated
-    counterpart (the simulation has the three-bit code), and `u_inject.u_msg.entry_mark` is kept
-    as a Yosys memory until its mapping to flops. The first needs an `fsm_encoding` of `none`,
-    as the link's power state has, and the second is not mapped yet. Their own power is
+    `u_eject.u_msg.u_release.r1_kind_q` as six one-hot bits, of which three take the activity
+    of the simulation's three-bit code by name and three have none. It needs an `fsm_encoding`
+    of `none`, as the link's power state has. `u_inject.u_msg.entry_mark` is kept as a Yosys
+    memory until its mapping to flops. The idle simulation of `c2c0ccf` has all 256 bits as
+    `entry_mark[entry][bit]`, and Yosys's memory mapping names a small test array's flops the
+    same way, so why they did not match is not known without the netlist. Their own power is
     0.01 mW, but the 0.22 mW of the send side's credit logic at idle may come from the logic
     they drive.
 - Each SRAM macro is clocked through one gate from the free clock since `b75dd2b`. No layout,
