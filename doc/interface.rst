@@ -975,7 +975,8 @@ is accepted, and its payload written at the entry's ``addr + offset``, only if a
 
 - its connection passes the checks above, with the connection's current generation;
 - ``tracker`` is below the number of tracker entries (256) and names an entry that was allocated
-  by an RTS, has not yet received all its blocks and has not been closed by a connection reset;
+  by an RTS, has not yet received all its blocks, has not timed out and has not been closed by a
+  connection reset;
 - the entry was allocated for the packet's connection, generation and sequence number;
 - ``offset`` is a multiple of 256 and below the message's total;
 - ``len`` is 8, or for the message's last block, the number of 32-byte flits holding its
@@ -983,7 +984,7 @@ is accepted, and its payload written at the entry's ``addr + offset``, only if a
 
 A DATA packet that fails any of them is dropped with its payload, nothing is written, and both
 ``drop_pkt`` and ``data_drop`` are counted. That includes a DATA packet for an entry that has
-received all its blocks, been closed, released or reused. Each accepted packet counts its 256-byte
+received all its blocks, timed out, been closed, released or reused. Each accepted packet counts its 256-byte
 block, and the entry has all its bytes when as many packets have been accepted as the message has
 blocks. A block delivered twice is not detected, because the network delivers every packet once.
 Every RTS that passes the header checks is counted as ``rts_received``, whether it is given an
@@ -995,15 +996,16 @@ Its status is WRITE_ERR if any write response was SLVERR or DECERR (each counted
 connection are released in sequence order, whichever of them completes first, so an eager message
 behind a rendezvous message of the same connection waits for it. The head entry, once complete,
 releases a receive completion and sends an ACK with its status to the sender, and the entries
-behind it follow as they complete. Connections are released independently. At the sender the ACK
+behind it follow as they complete. A head that times out is released with a TIMEOUT completion
+instead (see Message timeout). Connections are released independently. At the sender the ACK
 frees the window slot and releases the send completion, whose status is the ACK's, or READ_ERR if
 the sender read a poisoned beat for the message.
 
 A complete entry is freed when its receive completion enters the completion queue. A timed-out
 or closed entry can stay in use after it has left its connection's list (see Message timeout and
-Connection reset). The queue holds four records, of which send completions can take two. With the completion port held off and no send
-completion waiting, exactly four entries are freed this way. Later completed entries stay in the
-tracker while ejection goes on, so the tracker fills.
+Connection reset). The queue holds four records, of which send completions can take two. With
+the completion port held off and no send completion waiting, exactly four entries are freed this
+way. Later completed entries stay in the tracker while ejection goes on, so the tracker fills.
 
 Response queue and request credits. CTS, NACK and ACK leave for the injection side through one
 response queue of 12 entries, in the order they were produced. Eight entries are kept for CTS
