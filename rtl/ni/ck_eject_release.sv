@@ -74,6 +74,7 @@ module ck_eject_release
   } release_e;
 
   logic                  r1_valid_q;
+  (* fsm_encoding = "none" *)
   release_e              r1_kind_q;
   conn_t                 r1_conn_q;
   idx_t                  r1_entry_q;
