@@ -80,8 +80,7 @@ module ck_csr
   // APB ACCESS
   // PREADY rises one cycle after the reset release, and read data and the error flag are
   // registered from the cycle before the access phase, so the slave has no wait states. The read
-  // register is clocked only in that cycle and while PREADY is low. PREADY itself stays on the free
-  // clock, because every gate of the block is opened by its reset value.
+  // register is clocked only in that cycle.
   logic ready_q;
   logic access;
   logic write_en;
@@ -107,7 +106,7 @@ module ck_csr
   logic read_clk_en;
 
   assign setup       = apb_req.psel && !access;
-  assign read_clk_en = setup || !ready_q;
+  assign read_clk_en = setup;
 
   ck_clock_gate u_read_gate (
       .clk        (clk),
@@ -183,8 +182,6 @@ module ck_csr
   // CLOCK GATES
   // Configuration registers and the reset pulses run only in a write and the cycle after it,
   // and IRQ_STATUS only when an event or a clearing write arrives. The APB slave stays on.
-  // Every gate is also open during reset and in the cycle after it (PREADY still low), so the
-  // gated flops see clock edges while the reset is applied.
   logic any_write;
   logic cfg_clk;
   logic cfg_clk_en;
@@ -192,7 +189,7 @@ module ck_csr
   logic irq_clk_en;
 
   assign any_write  = write_strb != '0;
-  assign cfg_clk_en = any_write || cfg_written || !ready_q;
+  assign cfg_clk_en = any_write || cfg_written;
 
   ck_clock_gate u_cfg_gate (
       .clk        (clk),
@@ -336,7 +333,6 @@ module ck_csr
       .rst_n     (rst_n),
       .addr      (addr),
       .write_strb(write_strb),
-      .clocks_on (!ready_q),
       .read_hit  (count_hit),
       .read_word (count_word),
       .link_evt  (link_evt),
@@ -353,7 +349,7 @@ module ck_csr
 
   assign irq_clear  = sel_irq_status ? IRQ_SOURCES'(merge('0, wdata, write_strb)) : '0;
 
-  assign irq_clk_en = irq_pulse != '0 || irq_clear != '0 || !ready_q;
+  assign irq_clk_en = irq_pulse != '0 || irq_clear != '0;
 
   always_ff @(posedge irq_clk or negedge rst_n) begin
     if (!rst_n) irq_status_q <= '0;

@@ -9,7 +9,6 @@ module ck_csr_count
     // REGISTER ACCESS
     input  logic           [ APB_ADDR_W-1:0] addr,
     input  logic           [            3:0] write_strb,
-    input  logic                             clocks_on,   // reset and the cycle after it
     output logic                             read_hit,
     output logic           [ APB_DATA_W-1:0] read_word,
     // EVENTS
@@ -109,10 +108,9 @@ module ck_csr_count
   logic                           ni_evt_en;
   logic                           pwr_evt_en;
 
-  assign link_evt_en = link_evt != '0 || link_evt_q != '0 || clocks_on;
-  assign ni_evt_en = inject_evt != '0 || eject_evt != '0 || inject_evt_q != '0 || eject_evt_q != '0
-      || clocks_on;
-  assign pwr_evt_en = pwr_evt != '0 || pwr_evt_q != '0 || clocks_on;
+  assign link_evt_en = link_evt != '0 || link_evt_q != '0;
+  assign ni_evt_en = inject_evt != '0 || eject_evt != '0 || inject_evt_q != '0 || eject_evt_q != '0;
+  assign pwr_evt_en = pwr_evt != '0 || pwr_evt_q != '0;
 
   ck_clock_gate u_link_evt_gate (
       .clk        (clk),

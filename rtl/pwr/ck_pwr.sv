@@ -34,16 +34,6 @@ module ck_pwr
   assign enabled   = cfg.idle != '0;
   assign threshold = cfg.idle < MIN_IDLE ? MIN_IDLE : cfg.idle;
 
-  // RESET WINDOW
-  // The gates below are open during reset and in the cycle after it, so the gated flops take
-  // their reset also where reset has no falling edge. This flop stays on the free clock.
-  logic reset_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reset_done <= 1'b0;
-    else reset_done <= 1'b1;
-  end
-
   // IDLE COUNTERS
   // A counter is clocked only when it counts or restarts from a nonzero value, so it stops at
   // the threshold and at zero. A host port's low-power flop shares its counter's gate.
@@ -65,11 +55,11 @@ module ck_pwr
     if (p < NUM_LINKS) begin : g_link
       assign idle_now[p] = !out_demand[p] && in_empty[p] && link_pwr[p].idle;
       assign restart[p] = link_pwr[p].refused;
-      assign idle_clk_en[p] = count_step || !reset_done;
+      assign idle_clk_en[p] = count_step;
     end else begin : g_host
       assign idle_now[p] = !out_demand[p] && in_empty[p] && inject_idle && eject_idle;
       assign restart[p] = 1'b0;
-      assign idle_clk_en[p] = count_step || host_step[p-NUM_LINKS] || !reset_done;
+      assign idle_clk_en[p] = count_step || host_step[p-NUM_LINKS];
     end
 
     assign clear[p]   = !enabled || !idle_now[p] || restart[p];
@@ -169,7 +159,7 @@ module ck_pwr
 
   assign alloc_step    = !enabled || !all_quiet ? alloc_count != '0 || alloc_low
                                                 : alloc_below || !alloc_low;
-  assign alloc_gate_en = alloc_step || !reset_done;
+  assign alloc_gate_en = alloc_step;
 
   ck_clock_gate u_alloc_gate (
       .clk        (clk),
@@ -208,7 +198,7 @@ module ck_pwr
     end
   end
 
-  assign evt_clk_en = state != state_q || evt != '0 || wake_error_any || !reset_done;
+  assign evt_clk_en = state != state_q || evt != '0 || wake_error_any;
 
   ck_clock_gate u_evt_gate (
       .clk        (clk),
