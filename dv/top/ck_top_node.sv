@@ -197,9 +197,13 @@ module ck_top_node
     end
   end
 
+  // A synchronizer whose last stage starts at zero gives no asserting edge of its own, the
+  // initial state in which a flop on a closed clock gate would miss its reset.
   initial begin
     cycle  = 0;
     errors = 0;
+    $display("node %0d reset synchronizer last stage starts at %b", NODE,
+             u_dut.u_reset_sync.chain[2]);
   end
 
   // PORT TRACE

@@ -386,15 +386,14 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 - The cover points, the torus stall probes and `top_power_gates` read internal signal and instance
   names, so a renamed signal breaks those testbench builds. The torus benches are not built with
   coverage.
-- The configuration and event registers of `ck_csr` open their clock gates during reset, which
-  exists only for simulation. Every bench now drives reset high and then low, but at the top level
-  the register block takes its reset from the reset synchronizer, and where Verilator starts that
-  synchronizer's chain at zero its output has no falling edge, so a gated flop would keep its random
-  initial value. Taking the gate opening out failed `top_node_reset` and `top_first_conn_reset` on
-  two of six random initial states, so it stays. The counter and connection-table registers do not
-  open their gates during reset. `csr_first_cycle` reads each of them in the first cycle after a
-  reset with an edge and finds its reset value, and `top_first_cycle_regs` does so at the top level
-  for one initial state only.
+- In simulation the reset synchronizer holds its output high until its input is first seen low,
+  so that every flop of the block sees the asserting edge. Verilator fires no asynchronous reset
+  for a reset that is low from time zero, so where the synchronizer's last stage started at zero a
+  flop on a closed clock gate kept its random initial value. The register block and the power
+  manager no longer open their clock gates during reset for that reason. A testbench must hold
+  `rst_n` low over at least one clock edge. `csr_first_cycle` reads every register in the first
+  cycle after a reset, and `top_first_cycle_regs` does so at the top level on six initial states
+  (the rows `_s71` to `_s75` with it).
 - `.ci/run` on a clean clone with an empty HOME took 29 minutes on an earlier design
   (272 passed, 0 failed). On this design, on 8 cores shared with two torus runs, its lint, elab,
   formal and test steps took 64 minutes: 264 tests passed, `top_reset_both` failed and
