@@ -21,8 +21,11 @@ While ``rst_n`` is low and until the internal release, no port accepts a transfe
 ``cmd_rsp.ready``, ``apb_rsp.pready``, ``axi_req.aw_valid``, ``axi_req.w_valid``,
 ``axi_req.ar_valid``, ``cpl_req.valid`` and every ``phy_tx.valid`` are low. The command port and APB stay
 held off in the first cycle after the internal release, so a command or access offered from
-reset onwards completes within six rising edges of ``rst_n`` rising. The AXI slave must be reset
-with the block, because responses to requests issued before the reset are not expected.
+reset onwards completes within six rising edges of ``rst_n`` rising. The limit applies to the
+command shown at the release. A command that the host kept shown through the reset is that
+command, and a command queued behind it in the host is shown only after it is taken. The AXI
+slave must be reset with the block, because responses to requests issued before the reset are
+not expected.
 
 A reset loses every packet inside the node and the packets on its links. Registers return to
 their reset values, so links are disabled and connections are cleared. The neighbours see the

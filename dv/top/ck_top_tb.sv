@@ -91,6 +91,8 @@ module ck_top_tb;
   logic [NUM_NODES-1:0] node_rst_n_d;
   longint unsigned release_cycle[NUM_NODES];
   ck_ref_msg first_command[NUM_NODES];
+  longint unsigned held_taken[NUM_NODES];  // handshake of a command shown before the offer
+  longint unsigned offer_seen[NUM_NODES];  // first edge that samples the offered command
 
   // CLOCK AND WATCHDOG
   initial begin
@@ -526,7 +528,7 @@ module ck_top_tb;
     desc.length = MSG_LEN_W'(32);
     desc.local_addr = ADDR_W'(48'h7000_0000);
     desc.remote_addr = ADDR_W'(48'h7000_0000);
-    first_command[n] = send_raw(n, desc);
+    offer_command(n, desc);
     fork
       begin
         logic [31:0] id;
@@ -543,13 +545,54 @@ module ck_top_tb;
     join_none
   endtask
 
-  // The internal release comes three edges after rst_n rises, and a held command must be taken
-  // in the cycle after it.
+  // The command port of node n is watched from the offer until the offered command is taken.
+  // A command that the port showed when the reset came stays shown across it and is taken
+  // first, so the offered command is shown only after that one.
+  task automatic watch_offer(input int n, input logic [TAG_W-1:0] tag);
+    ck_cmd_req_t request;
+    ck_cmd_rsp_t response;
+    held_taken[n] = 0;
+    offer_seen[n] = 0;
+    forever begin
+      @(posedge clk);
+      request  = n == 0 ? u_node0.cmd_req : u_node1.cmd_req;
+      response = n == 0 ? u_node0.cmd_rsp : u_node1.cmd_rsp;
+      if (request.valid !== 1'b1) continue;
+      if (request.desc.tag != tag) begin
+        if (response.ready === 1'b1) held_taken[n] = cycle;
+        continue;
+      end
+      if (offer_seen[n] == 0) offer_seen[n] = cycle;
+      if (response.ready === 1'b1) break;
+    end
+  endtask
+
+  task automatic offer_command(input int n, input ck_cmd_desc_t desc);
+    first_command[n] = send_raw(n, desc);
+    fork
+      watch_offer(n, first_command[n].desc.tag);
+    join_none
+  endtask
+
+  // The internal release comes three edges after rst_n rises, and the command shown then must be
+  // taken in the cycle after it. Where that is a command held from before the reset, the offered
+  // command behind it must be taken by the same edge or at the first edge that samples it.
   function automatic void check_first_command(input int n);
-    ck_ref_msg m;
+    ck_ref_msg       m;
+    longint unsigned limit;
     m = first_command[n];
+    limit = release_cycle[n] + RELEASE_LIMIT;
+    if (held_taken[n] != 0) begin
+      $display("node %0d command held across the reset taken %0d cycles after the release, the offered one shown %0d cycles after it",
+               n, held_taken[n] - release_cycle[n], offer_seen[n] - release_cycle[n]);
+      if (held_taken[n] > limit) begin
+        fail($sformatf("node %0d command held across reset taken %0d cycles after the release", n,
+                       held_taken[n] - release_cycle[n]));
+      end
+      if (offer_seen[n] > limit) limit = offer_seen[n];
+    end
     if (!m.accepted) fail($sformatf("node %0d command offered in reset never taken", n));
-    else if (m.accept_cycle - release_cycle[n] > RELEASE_LIMIT) begin
+    else if (m.accept_cycle > limit) begin
       fail($sformatf(
            "node %0d command offered in reset taken %0d cycles after the release",
            n,
@@ -1144,7 +1187,7 @@ module ck_top_tb;
     desc.length = MSG_LEN_W'(32);
     desc.local_addr = ADDR_W'(48'h7000_0000);
     desc.remote_addr = ADDR_W'(48'h7000_0000);
-    first_command[n] = send_raw(n, desc);
+    offer_command(n, desc);
   endtask
 
   task automatic test_first_conn_reset();

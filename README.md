@@ -416,11 +416,6 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 - The assertions of `ck_xbar` and `ck_inject_cmdq` sit in generate blocks in the middle of the
   module rather than at its end.
 - Known failures (rows marked `xfail` in `dv/top/tests.list`):
-  - `top_reset_both`: with both nodes reset in mid-traffic, with AXI bursts open and the
-    completion port under backpressure, the command offered during reset on node 1 is taken 9
-    cycles after the release (seed 47), later than the test's limit for an access in the first
-    cycles after a reset. It passed on the design before the network interface fixes that land
-    with it, and the cause was not found.
   - `top_interrupts`: a receive message whose write responses are held for 3,000 cycles with
     MSG_TIMEOUT at 250 never times out. It completes OK with an ACK once the responses return,
     after its sender has completed it with TIMEOUT, and `rx_timeout` is not counted.
