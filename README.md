@@ -229,6 +229,12 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 
 ## Known issues
 
+- Early credits (a freed credit leaves in a CARRIER at the transmitter's first free cycle, and
+  the receiver's credit register was taken off the return path) move `torus_432_load_short` by
+  about one point and not at every seed: 47.2, 49.1 and 48.3 % of bisection capacity at seeds 12,
+  112 and 212, against 48.0, 46.6 and 47.1 % on `c2c0ccf` without them. The gain is within the
+  spread between seeds, and the 55 % target stays missed. The register on `in_free_valid` inside
+  `ck_ibuf` is not needed by the clock but stays, because the router's port timing specifies it.
 - Idle power is 23.5 % of loaded power against the 10 % target (`make power` on the design of
   `a5e1f08`, 27.58 mW at load, 6.48 mW idle). 96.9 % of flops are gated at idle and 99.7 % of
   registers are annotated with simulated activity. Idle power is nearly all leakage. The 25 fake
