@@ -305,11 +305,34 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     router's host inputs, which then wait on dateline and adaptive credits downstream. The loss
     therefore lies in the network. Each input buffer is credited in 21 slots of one maximum
     packet each, whatever the packet's length, with one slot reserved per VC and two per escape
-    VC, so 8 VCs share a pool of 9 slots. Admitting packets by their length in flits, with the
-    same reservations, would let short packets use the rest of the 192 flits, and that is the
-    next change to measure. The lower
+    VC, so 8 VCs share a pool of 9 slots. A pool counted in flits is not a candidate, because
+    the requirements give the output units per-VC packet credits. The lower
     injection of the z = 1 layer is not built into the rules, because it reverses under small
     rule changes. Ordered traffic never uses the second dateline VC on a Z ring of two.
+  - The third attempt starts from two what-if runs of `torus_432_load_short` that change no
+    design: the PHY at 1 cycle each way instead of 20 (`+latency=1`, a short credit loop), and
+    input buffers of twice the size with the same reservations (42 packet slots, 384 flits, on a
+    copy). With `+breakdown` the torus bench also reports, per link input and as the mean over the
+    nodes, the packet credits taken and on their way to the input (router output, link and PHY),
+    held in the input buffer (and of those, in VCs whose head has no output VC or waits on an
+    output joined to another input), freed and on their way back, and idle at the upstream
+    output, with the mean cycles from a packet's free to the next take of a credit upstream
+    (first in, first out per input). That report has been verilated but not yet run. Neither
+    what-if has a figure yet: the double-size buffer was not built, and the runs with the short
+    credit loop (seeds 12, 15 and 16, and seed 12 with a 3,000-cycle window) had not finished
+    when this was written. Until they are in, which mechanism comes first is open.
+  - Two mechanisms are written and not yet measured, so neither lands. By the first, where both
+    adaptive VCs of the chosen port have a credit, the VC allocator takes the one whose last
+    granted packet goes on to the same output at the next router, which needs a per-dimension
+    "last hop" bit computed from the destination when the header is written. By the second, the
+    second packet of A0 or A1 bids whenever its head cannot bid for a free output, for any
+    output, except in the cycle after a grant to its VC. Without that exception, which the
+    earlier attempt lacked, the head's request is down in the cycle after each grant to its VC,
+    so back-to-back second packets could keep a head with a credit from ever bidding. This reading
+    of the earlier failure at step 49 is argued, not taken from its trace.
+    `ck_swalloc_bound.prove` with one ordered and one adaptive VC per input (D1 and A0) ran for
+    100 minutes on one core of a shared machine and was stopped without a
+    result. Neither mechanism has been run in the router or torus benches.
 - `torus_432_errors_short` cannot show the loss under errors. At one error in 100,000 words its
   error window sees 6 to 10 errors, each costing one replay on one link, which is far less than
   the change between two windows without errors. With windows of 6,000 and 8,000 cycles after
