@@ -317,10 +317,19 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     held in the input buffer (and of those, in VCs whose head has no output VC or waits on an
     output joined to another input), freed and on their way back, and idle at the upstream
     output, with the mean cycles from a packet's free to the next take of a credit upstream
-    (first in, first out per input). That report has been verilated but not yet run. Neither
-    what-if has a figure yet: the double-size buffer was not built, and the runs with the short
-    credit loop (seeds 12, 15 and 16, and seed 12 with a 3,000-cycle window) had not finished
-    when this was written. Until they are in, which mechanism comes first is open.
+    (first in, first out per input). That report has been verilated but not yet run, and the
+    double-size buffer was not built. The short credit loop was run on seed 12 only, with a
+    window of 3,000 cycles after 2,000 of warm-up (the 17,000-cycle runs of seeds 12, 15 and 16
+    did not finish), on this design:
+
+    | PHY each way | accepted | X and Y link flits per cycle | escape entries (drops) |
+    |---|---|---|---|
+    | 20 cycles | 45.4 % | 0.430 to 0.464 | 3,006 (2,745) |
+    | 1 cycle | 45.4 % | 0.435 to 0.472 | 3,858 (3,446) |
+
+    A credit loop shorter by 38 cycles gave nothing on that window, so the first candidate is
+    allocation, not the credit loop. One seed on a short window is weak evidence, so the
+    17,000-cycle seeds and the double-size buffer still have to confirm it.
   - Two mechanisms are written and not yet measured, so neither lands. By the first, where both
     adaptive VCs of the chosen port have a credit, the VC allocator takes the one whose last
     granted packet goes on to the same output at the next router, which needs a per-dimension
