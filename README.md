@@ -335,13 +335,12 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     granted packet goes on to the same output at the next router, which needs a per-dimension
     "last hop" bit computed from the destination when the header is written. By the second, the
     second packet of A0 or A1 bids whenever its head cannot bid for a free output, for any
-    output, except in the cycle after a grant to its VC. Without that exception, which the
-    earlier attempt lacked, the head's request is down in the cycle after each grant to its VC,
-    so back-to-back second packets could keep a head with a credit from ever bidding. This reading
-    of the earlier failure at step 49 is argued, not taken from its trace.
-    `ck_swalloc_bound.prove` with one ordered and one adaptive VC per input (D1 and A0) ran for
-    100 minutes on one core of a shared machine and was stopped without a
-    result. Neither mechanism has been run in the router or torus benches.
+    output, except in the cycle after a grant to its VC. That exception was added because the
+    head's request is down in the cycle after each grant to its VC, so back-to-back second
+    packets could keep a head with a credit from bidding. It is not enough:
+    `ck_swalloc_bound.prove`, with one ordered and one adaptive VC per input (D1 and A0), fails
+    its 31-cycle bound at step 54 (abc pdr, after 96 minutes). The trace was not kept, so the
+    cause is not known yet. Neither mechanism has been run in the router or torus benches.
 - `torus_432_errors_short` cannot show the loss under errors. At one error in 100,000 words its
   error window sees 6 to 10 errors, each costing one replay on one link, which is far less than
   the change between two windows without errors. With windows of 6,000 and 8,000 cycles after
