@@ -318,18 +318,20 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     output joined to another input), freed and on their way back, and idle at the upstream
     output, with the mean cycles from a packet's free to the next take of a credit upstream
     (first in, first out per input). That report has been verilated but not yet run, and the
-    double-size buffer was not built. The short credit loop was run on seed 12 only, with a
-    window of 3,000 cycles after 2,000 of warm-up (the 17,000-cycle runs of seeds 12, 15 and 16
-    did not finish), on this design:
+    double-size buffer was not built. The short credit loop was run on seed 12 only (seeds 15
+    and 16 did not finish), on this design:
 
-    | PHY each way | accepted | X and Y link flits per cycle | escape entries (drops) |
+    | PHY each way | window after warm-up | accepted | escape entries |
     |---|---|---|---|
-    | 20 cycles | 45.4 % | 0.430 to 0.464 | 3,006 (2,745) |
-    | 1 cycle | 45.4 % | 0.435 to 0.472 | 3,858 (3,446) |
+    | 20 cycles | 17,000 after 3,000 (the row as it stands) | 48.0 % | |
+    | 1 cycle | 17,000 after 3,000 | 49.6 % | 6,702 |
+    | 20 cycles | 3,000 after 2,000 | 45.4 % | 3,006 |
+    | 1 cycle | 3,000 after 2,000 | 45.4 % | 3,858 |
 
-    A credit loop shorter by 38 cycles gave nothing on that window, so the first candidate is
-    allocation, not the credit loop. One seed on a short window is weak evidence, so the
-    17,000-cycle seeds and the double-size buffer still have to confirm it.
+    A credit loop shorter by 38 cycles gives at most 1.6 points, about the spread between
+    seeds, and the target is 7 points away, so the first candidate is allocation, not the
+    credit loop. One seed is weak evidence, and the other seeds and the double-size buffer
+    still have to confirm it.
   - Two mechanisms are written and not yet measured, so neither lands. By the first, where both
     adaptive VCs of the chosen port have a credit, the VC allocator takes the one whose last
     granted packet goes on to the same output at the next router, which needs a per-dimension
