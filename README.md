@@ -403,14 +403,21 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   and the tests (264 passed, 0 failed, 2 known failures) in 47 minutes, and was running its
   planted faults and coverage when this was written. The coverage figures above are of an
   earlier design. The starvation bound proof takes about 12 minutes on one core.
-- Top-level gaps. The two-node bench does not yet drive the `wake_error` interrupt source (it
-  needs a PHY fault), the interrupt bits of `nack_sent` and of the link sources (partner reset,
-  lost word, lost packet), an event and a clearing write at the same edge, a 1 MiB message, the
-  `partner_fresh` status bit, a receive connection reset of eager traffic in mid-run, a send
-  connection reset with commands still queued, nonzero reserved bits in a command and reset
-  pulses shorter than 3 cycles. No top-level row hits idle entry with a credit return outstanding
-  reliably (the link bench does). The specification gives no longest PHY wake delay, so the
-  wake rows use 1,000 cycles, and no delay for `LINK_STATUS` after a return from training.
+- Top-level gaps. The two-node bench does not yet drive the interrupt bit of `nack_sent`, an
+  event and a clearing write at the same edge, a 1 MiB message, a receive connection reset of
+  eager traffic in mid-run, a send connection reset with commands still queued, nonzero reserved
+  bits in a command and reset pulses shorter than 3 cycles.
+- The specification does not define the `partner_fresh` bit of `LINK_STATUS`, so
+  `top_link_partner_fresh` checks one reading of it (set from the first fresh TRAIN word, cleared
+  by the first word that shows the partner not fresh). It also leaves open whether a wake probe
+  restarts the 4,096 cycles of a wake error, so `top_link_wake_error_slow` takes zero or one wake
+  error on the partner of the slow PHY.
+- The rows `top_link_wake_error_entry`, `top_link_wake_error_slow`, `top_link_partner_reset`,
+  `top_link_partner_fresh`, `top_link_idle_credit`, `top_link_quiet`, `top_link_light_load` and
+  `top_link_longest_wake_s65` and `_s66` pass Verilator's lint but had not run to the end when
+  they landed, because the top bench took over an hour to build on the loaded machine. The
+  stricter checks they bring to the existing wake and link rows (`LINK_STATUS` up in the cycle
+  after a return from training, no wake probe at the longest wake delay) had not run either.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
   so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
   return costs an extra replay.
