@@ -412,12 +412,12 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   by the first word that shows the partner not fresh). It also leaves open whether a wake probe
   restarts the 4,096 cycles of a wake error, so `top_link_wake_error_slow` takes zero or one wake
   error on the partner of the slow PHY.
-- The rows `top_link_wake_error_entry`, `top_link_wake_error_slow`, `top_link_partner_reset`,
-  `top_link_partner_fresh`, `top_link_idle_credit`, `top_link_quiet`, `top_link_light_load` and
-  `top_link_longest_wake_s65` and `_s66` pass Verilator's lint but had not run to the end when
-  they landed, because the top bench took over an hour to build on the loaded machine. The
-  stricter checks they bring to the existing wake and link rows (`LINK_STATUS` up in the cycle
-  after a return from training, no wake probe at the longest wake delay) had not run either.
+- Rows `top_link_wake_error_entry`, `top_link_wake_error_slow`, `top_link_partner_fresh`,
+  `top_link_idle_credit`, `top_link_quiet` and `top_link_light_load` ran once on the build of
+  `2aec37c`. `top_link_partner_reset`, `top_link_longest_wake_s65` and `_s66` and the stricter
+  checks added to the existing wake and link rows (`LINK_STATUS` up in the cycle of the first word
+  after training, no wake probe at the longest wake delay) had not run when they landed, because
+  the top bench took over an hour to build on the loaded machine.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
   so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
   return costs an extra replay.
@@ -429,6 +429,12 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     cycles after the release (seed 47), later than the test's limit for an access in the first
     cycles after a reset. It passed on the design before the network interface fixes that land
     with it, and the cause was not found.
+  - `top_link_wake_error_entry` and `top_link_wake_error_slow`: both counted their wake errors
+    and recovered, but failed on a bench race (the lp_req edge cycle read in the same edge as its
+    watcher), which `b84e1be` fixes. They were not rerun after the fix.
+  - `top_link_partner_fresh`: `LINK_STATUS` reads `partner_fresh` set on both links of both
+    nodes after an ordinary bring-up (0x36), where the test expects it clear once the partner
+    shows it is not fresh. The specification does not define the bit, so this is open.
   - `top_interrupts`: a receive message whose write responses are held for 3,000 cycles with
     MSG_TIMEOUT at 250 never times out. It completes OK with an ACK once the responses return,
     after its sender has completed it with TIMEOUT, and `rx_timeout` is not counted.
