@@ -408,13 +408,12 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   planted faults and coverage when this was written. The coverage figures above are of an
   earlier design. The starvation bound proof takes about 12 minutes on one core.
 - Top-level gaps. The two-node bench does not yet drive the `wake_error` interrupt source (it
-  needs a PHY fault), the interrupt bits of `nack_sent` and of the link sources (partner reset,
-  lost word, lost packet), an event and a clearing write at the same edge, a 1 MiB message, the
-  `partner_fresh` status bit, a receive connection reset of eager traffic in mid-run, a send
-  connection reset with commands still queued, nonzero reserved bits in a command and reset
-  pulses shorter than 3 cycles. No top-level row hits idle entry with a credit return outstanding
-  reliably (the link bench does). The specification gives no longest PHY wake delay, so the
-  wake rows use 1,000 cycles, and no delay for `LINK_STATUS` after a return from training.
+  needs a PHY fault), the interrupt bits of the link sources (partner reset, lost word, lost
+  packet) and the `partner_fresh` status bit. No top-level row shows that a timed-out receive
+  message keeps its tracker entry until its write responses return (the eject bench does). No
+  top-level row hits idle entry with a credit return outstanding reliably (the link bench does).
+  The specification gives no longest PHY wake delay, so the wake rows use 1,000 cycles, and no
+  delay for `LINK_STATUS` after a return from training.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
   so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
   return costs an extra replay.
