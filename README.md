@@ -414,6 +414,12 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   top-level row hits idle entry with a credit return outstanding reliably (the link bench does).
   The specification gives no longest PHY wake delay, so the wake rows use 1,000 cycles, and no
   delay for `LINK_STATUS` after a return from training.
+- The host-side rows `top_nack_irq`, `top_irq_clear_same_edge`, `top_msg_1m_eager`,
+  `top_msg_1m_rdv`, `top_msg_1m_at_eager_max`, `top_rconn_reset_eager`,
+  `top_sconn_reset_queued`, `top_cmd_reserved_bits`, `top_reset_pulse_1`, `top_reset_pulse_2`,
+  `top_rx_timeout_last_cycle` and `top_rx_timeout_late` were written from the specification and
+  have not yet completed a run, because their bench build did not finish in time. They are not
+  marked as known failures.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
   so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
   return costs an extra replay.
