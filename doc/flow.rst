@@ -564,12 +564,18 @@ Tests and planted faults
 start as soon as its build is done. Builds and tests share the machine's cores, and a test of a
 testbench built with ``--threads N`` takes N cores. A compile takes the free cores, up to half
 of the machine, instead of waiting for a fixed number. A hierarchical build holds two cores and
-runs up to half the machine's jobs, because it verilates its blocks mostly one at a time.
+runs up to half the machine's jobs, because it verilates its blocks mostly one at a time. The
+two torus sizes share their node block, whose C++ is the same in both, so they build one after
+the other, and with ccache (as ``.ci/run`` sets it) the second compiles only its top level.
 
 Work starts in order of its expected length, so the longest chain of build and test starts
+first. A bench's chain is its build and then its longest test, or all of its tests spread over
+the cores where that is longer, so that on a few cores the benches with the most tests build
 first. The lengths come from ``build/sim/durations.json``, which each run rewrites (a build
-counts only the time it held cores). Without it (a fresh clone), a build is expected to take a
-minute, or three for a hierarchical build, and a test as long as its testbench took to build.
+counts only the time it held cores). A fresh clone takes them from ``dv/durations.json``, a copy
+of that file from a two-core ``.ci/run``, which we refresh when a bench or test changes much in
+length. Work that neither file knows is expected to take a minute to build, or three for a
+hierarchical build, and a test as long as its testbench took to build.
 
 A row of a test list may end with ``limit=SECONDS``, after which the run is stopped. A row
 marked ``xfail`` without one is stopped after 180 s, because a known failure that hangs would
@@ -588,6 +594,16 @@ for example:
 Without one, the C++ is built at ``-O0``, because gcc takes too long to optimize the timing
 processes of the testbenches.
 
+The top bench's ``build.flags`` turns off Verilator's gate dedupe (``-fno-dedup``). Every test
+task is inlined into the one initial block that dispatches the tests, which becomes a single
+coroutine of about 210,000 lines of C++, and the dedupe pass spent about 800 s of the bench's
+verilation walking it. Without the pass, Verilator takes about 130 s and writes the same C++,
+file for file.
+
+Only the RTL's lines and branches and the cover points of ``dv/cover`` are counted, so
+``dv/cover/testbench.vlt`` leaves the testbench files out of line coverage. A new testbench
+folder is added to it.
+
 ``scripts/mutants.py run`` applies each row of ``dv/mutants/mutants.tsv`` to its own copy of the
 repository and runs the row's test there. A copy is verilated in full, but only the C++ files
 that differ from the unmodified build are compiled again. A fault is killed only when its test
@@ -603,5 +619,8 @@ match moves the row to that line and writes the new number into the table. Sever
 the nearest one and say so. No match reports the row as ``line gone``, and the row then leaves
 the table.
 
-``.ci/run`` runs lint and elab beside ``mutants.py run --with-tests``, which runs every test and
-every planted fault on the same cores, and ends with the total ``N passed, N failed``.
+``.ci/run`` runs lint, elab and each proof task of ``make formal`` beside ``mutants.py run
+--with-tests``, which runs every test and every planted fault on the same cores, and ends with the
+total ``N passed, N failed``. Each proof task takes one core, and the longest start first.
+Compiles go through ccache, whose cache starts empty in a fresh clone, so it saves only the C++
+that two benches share, such as the node block of the two torus sizes.

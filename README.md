@@ -395,14 +395,14 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   open their gates during reset. `csr_first_cycle` reads each of them in the first cycle after a
   reset with an edge and finds its reset value, and `top_first_cycle_regs` does so at the top level
   for one initial state only.
-- `.ci/run` on a clean clone with an empty HOME took 29 minutes on an earlier design
-  (272 passed, 0 failed). On this design, on 8 cores shared with two torus runs, its lint, elab,
-  formal and test steps took 64 minutes: 264 tests passed, `top_reset_both` failed and
-  `top_interrupts` failed as listed. That run was stopped in the planted faults, the failing row
-  was marked as a known failure. The run started after that passed lint, elab, all 17 proofs
-  and the tests (264 passed, 0 failed, 2 known failures) in 47 minutes, and was running its
-  planted faults and coverage when this was written. The coverage figures above are of an
-  earlier design. The starvation bound proof takes about 12 minutes on one core.
+- `.ci/run` does not yet finish within 100 minutes on two cores. On a clean clone with an empty
+  HOME under `taskset -c 0,1`, on the design of `e17ea2c`, lint and elab took 1 minute each, the
+  17 proof targets 34 minutes of one core (the starvation bound proof alone 19 minutes, started
+  first), and the top bench built in 16 minutes on one core, of which Verilator took 2 minutes
+  (13 minutes with its gate dedupe pass). After 55 minutes it had built 5 of its 18 benches and
+  run 83 of 267 tests (35 minutes of one core), so the builds, tests and planted faults left come
+  to well over the remaining 45 minutes. On 8 idle cores an earlier run of this design took 44
+  minutes (330 passed, 0 failed). The coverage figures above are of an earlier design.
 - Top-level gaps. The two-node bench does not yet drive the `wake_error` interrupt source (it
   needs a PHY fault), the interrupt bits of `nack_sent` and of the link sources (partner reset,
   lost word, lost packet), an event and a clearing write at the same edge, a 1 MiB message, the
