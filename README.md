@@ -412,12 +412,14 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   by the first word that shows the partner not fresh). It also leaves open whether a wake probe
   restarts the 4,096 cycles of a wake error, so `top_link_wake_error_slow` takes zero or one wake
   error on the partner of the slow PHY.
-- Rows `top_link_wake_error_entry`, `top_link_wake_error_slow`, `top_link_partner_fresh`,
-  `top_link_idle_credit`, `top_link_quiet` and `top_link_light_load` ran once on the build of
-  `2aec37c`. `top_link_partner_reset`, `top_link_longest_wake_s65` and `_s66` and the stricter
-  checks added to the existing wake and link rows (`LINK_STATUS` up in the cycle of the first word
-  after training, no wake probe at the longest wake delay) had not run when they landed, because
-  the top bench took over an hour to build on the loaded machine.
+- The new link and power rows ran once each on the build of `2aec37c`. The stricter checks they
+  add to the existing wake and link rows (`LINK_STATUS` up in the cycle of the first word after
+  training, no wake probe at the longest wake delay) ran only in `top_link_wake_short_s61` and
+  the two `top_link_longest_wake` rows, because the top bench took over an hour to build on the
+  loaded machine. Measured there: a quiet link sends a CARRIER every 271 cycles at most (22 in
+  6,000 cycles, `top_link_quiet`), and at light load each single-packet message draws 1.05
+  control words in each direction (`top_link_light_load`), both on the design before the early
+  credit rule.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
   so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
   return costs an extra replay.
