@@ -125,9 +125,11 @@ timing processes take gcc too long to optimize.
 | link words other than headers and payload, both directions at full rate | none needed | 0.00 %, no replay-buffer stall | `link_unit_full_rate` |
 | sideword errors of 1 to 3 bits that change kind or sequence | none | none (exhaustive) | `crc_distance` |
 | command to first flit after every link and host port was in low power | none set | 73 cycles | `top_idle_resume` |
-| rumur models of link retry, credits and low power | no error | no error in six runs (0.96 M to 7.1 M states) | `make model` |
+| rumur models of link retry, credits and low power | no error | no error in six runs (0.96 M to 7.1 M states); the three link runs again with the early credit rule, no error (0.96 M to 4.6 M states) | `make model` |
+| link control words per 9-flit packet at light load, with and without early credits | none set | 1.98 and 1.98 | `link_light_load` |
+| longest silence of an idle link with `PWR_IDLE` at zero, 6,000 cycles | under the 1,024-cycle loss-of-sync limit | 271 cycles, no retrain | `link_idle_keepalive`, `top_link_quiet` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
-| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 48.0 % over 190,000 cycles, no loss, duplication or deadlock; over 17,000 cycles 48.0 %, ordered-only 31.4 % | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
+| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 48.0 % over 190,000 cycles, no loss, duplication or deadlock; over 17,000 cycles 48.0 %, ordered-only 31.4 % (all on `c2c0ccf`, before the early credit rule); with early credits over 17,000 cycles 47.2, 49.1 and 48.3 % at seeds 12, 112 and 212 (48.0, 46.6 and 47.1 % without), ordered-only 31.9 % (on `c4e12bd`, which is `c2c0ccf` with the early credit rule alone) | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 2.0 %: 48.1 % without and 47.2 % with errors (100,000-cycle windows, same seed, 85 words with injected errors, 2,322 words replayed) | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +410.8 ps (700,630 cells, 150,820 um2) on `a5e1f08`, before the switch allocator, link and network interface changes that land with it | `make synth` |
@@ -272,7 +274,7 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   gate-level run or `make power` has been run on that design, and a `ck_ibuf` netlist made before
   it lacks the new `free_clk` and `clk_on` ports, so `make gate-test` needs it synthesized again.
 - The 4 x 4 x 2 torus accepts 48.0 % of bisection capacity at full offered load against the target
-  of 55 % (`make torus`, 190,000 cycles, this design). One AXI read and one write beat per cycle
+  of 55 % (`make torus`, 190,000 cycles, on `c2c0ccf`, before the early credit rule). One AXI read and one write beat per cycle
   per node cap this message mix at 58.9 %, and the nodes read in only 81.6 % of cycles. The
   stall probes (`+breakdown`, set in `torus_432_load_short` and `make torus`) split the cycles
   in which a head packet waits at a router input as below, in % of cycles and as the mean over
@@ -434,8 +436,7 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   state, so the fanout on its inputs is lower than in the unit. The reduced tops were not
   simulated. `ck_pwr` and `ck_obuf` were laid out on earlier designs, `ck_link` with the x1 clock
   gate cell that the wrapper no longer uses, and `ck_ibuf` on `e4ae9ea`, whose `ck_ibuf.sv` is the
-  one that lands. The SRAM clocks still pass two clock gates in series (the unit's and the
-  macro's own), which adds skew on the path from the links to the macros' write data.
+  one that lands.
 - `make gate-test` covers each unit netlist in its own run, not the whole block at once, which
   is too slow in both simulators. The flow synthesizes `ck_obuf` and `ck_ibuf` for port X+ only,
   so the two host outputs and the inputs other than X+ keep their RTL in that test. The
