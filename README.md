@@ -465,16 +465,35 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   minutes (330 passed, 0 failed). The coverage figures above are of an earlier design.
 - Top-level gaps. No top-level row shows that a timed-out receive message keeps its tracker entry
   until its write responses return (the eject unit bench does).
-- TOPROWS_PLACEHOLDER
+- The new two-node rows for the link, power and host gaps (wake errors, partner reset with lost
+  words and packets, `partner_fresh`, idle entry with a credit return outstanding, the longest
+  wake delay, quiet and lightly loaded links, the `nack_sent` interrupt, a clearing write at the
+  edge of an event, 1 MiB messages, connection resets with traffic and queued commands, reserved
+  command bits, reset pulses of 1 and 2 cycles, receive timeouts at the edge) ran in the
+  `.ci/run` of this design. Those that fail are listed under Known failures. `top_link_quiet`
+  and `top_link_light_load` measured 271 cycles of longest silence and 1.05 control words per
+  single-packet message each way on `c2c0ccf`, before the early credit rule.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
   so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
   return costs an extra replay.
 - The assertions of `ck_xbar` and `ck_inject_cmdq` sit in generate blocks in the middle of the
   module rather than at its end.
-- Known failures (rows marked `xfail` in `dv/top/tests.list`):
-  - `top_link_wake_error_entry` and `top_link_wake_error_slow`: both counted their wake errors
-    and recovered, but failed on a bench race (the lp_req edge cycle read in the same edge as its
-    watcher), which `b84e1be` fixes. They were not rerun after the fix.
+- Known failures (rows marked `xfail` in `dv/top/tests.list`). Each was written from the
+  specification and fails on this design, and the cause, in the design or in the test, is not yet
+  found.
   - `top_link_partner_fresh`: `LINK_STATUS` reads `partner_fresh` set on both links of both
-    nodes after an ordinary bring-up (0x36), where the test expects it clear once the partner
-    shows it is not fresh. The specification does not define the bit, so this is open.
+    nodes after an ordinary bring-up (0x36). The specification clears the bit at the
+    first good word that shows the partner not fresh (Partner reset).
+  - `top_reset_pulse_1` and `top_reset_pulse_2`: after a reset pulse of 1 or 2 cycles on one node,
+    `cmd_rsp.ready`, `apb_rsp.pready`, `axi_req.w_valid` (and with the 2-cycle pulse
+    `phy_tx[0].valid`) are seen high in the cycle that ends at the first edge with `rst_n` high,
+    and the command offered is taken 6 and 7 edges after that edge. Clock and reset in the
+    specification holds every port off until three edges after the release. Until this is
+    resolved, a reset pulse shorter than 3 cycles is not known to reset the block.
+  - `top_sconn_reset_queued`: with both ends of a connection reset while two messages wait for
+    their write responses and six commands are queued, node 0 counts no `drop_pkt`, where the
+    test expects the two ACKs of the old generation to be dropped there (Receive connection
+    reset, which sends them with the message's own generation).
+  - `top_rconn_reset_eager`: a receive connection reset in mid-run of eager traffic does not fall
+    between complete messages and messages still arriving, as the test means it to, and the
+    reference model then expects responses to seven later messages that never come.
