@@ -1192,6 +1192,7 @@
   localparam int unsigned HELD_EDGES = 4;  // edges at which the command port and APB are held
 
   bit              pulse_watch;
+  bit              pulse_low_seen;  // the pulse itself sampled, so later edges count
   int              pulse_victim;
   int unsigned     pulse_edges;  // edges sampling rst_n high since the pulse
   longint unsigned pulse_release_edge;
@@ -1228,8 +1229,13 @@
         apb_req = u_node1.apb_req;
         apb_rsp = u_node1.apb_rsp;
       end
-      if (!node_rst_n[pulse_victim]) pulse_edges = 0;
-      else if (pulse_edges < 100) pulse_edges++;
+      // The pulse starts with a nonblocking write at an edge, which this process still sees high
+      if (!node_rst_n[pulse_victim]) begin
+        pulse_edges = 0;
+        pulse_low_seen = 1;
+      end else if (pulse_low_seen && pulse_edges < 100) begin
+        pulse_edges++;
+      end
       if (pulse_edges == 1 && pulse_release_edge == 0) pulse_release_edge = cycle;
       if (pulse_edges >= 1 && pulse_edges <= HELD_EDGES) begin
         pulse_check_port("cmd_rsp.ready", cmd_rsp.ready, pulse_edges);
@@ -1304,6 +1310,7 @@
         pulse_release_edge = 0;
         pulse_cmd_edge = 0;
         pulse_apb_edge = 0;
+        pulse_low_seen = 0;
         pulse_watch = 1;
         model.reset_window = 1;
         node_rst_n <= node_rst_n & ~(NUM_NODES'(1) << victim);

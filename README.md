@@ -484,12 +484,6 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   - `top_link_partner_fresh`: `LINK_STATUS` reads `partner_fresh` set on both links of both
     nodes after an ordinary bring-up (0x36). The specification clears the bit at the
     first good word that shows the partner not fresh (Partner reset).
-  - `top_reset_pulse_1` and `top_reset_pulse_2`: after a reset pulse of 1 or 2 cycles on one node,
-    `cmd_rsp.ready`, `apb_rsp.pready`, `axi_req.w_valid` (and with the 2-cycle pulse
-    `phy_tx[0].valid`) are seen high in the cycle that ends at the first edge with `rst_n` high,
-    and the command offered is taken 6 and 7 edges after that edge. Clock and reset in the
-    specification holds every port off until three edges after the release. Until this is
-    resolved, a reset pulse shorter than 3 cycles is not known to reset the block.
   - `top_sconn_reset_queued`: with both ends of a connection reset while two messages wait for
     their write responses and six commands are queued, node 0 counts no `drop_pkt`, where the
     test expects the two ACKs of the old generation to be dropped there (Receive connection
