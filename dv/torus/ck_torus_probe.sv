@@ -43,18 +43,6 @@ package ck_torus_probe_pkg;
     NODE_COUNTERS
   } ck_probe_node_e;
 
-  // Per torus link, cumulative. Taken and returned count at the output that feeds the link,
-  // the others at the input it feeds, the last two summed once a cycle.
-  typedef enum int unsigned {
-    LINK_TAKEN,        // credits taken by grants
-    LINK_RETURNED,     // credits returned by the partner
-    LINK_ARRIVED,      // headers written into the input buffer
-    LINK_FREED,        // packets freed by the input buffer
-    LINK_HELD_NO_VC,   // packets of VCs whose head has no output VC
-    LINK_HELD_BLOCKED, // packets of VCs whose head waits on an output joined elsewhere
-    LINK_COUNTERS
-  } ck_probe_link_e;
-
   localparam int unsigned PROBE_COUNT_W = 32;
 
   typedef logic [PROBE_COUNT_W-1:0] ck_probe_count_t;
@@ -65,7 +53,6 @@ package ck_torus_probe_pkg;
     logic [NUM_LINKS-1:0][7:0] used_slots;  // per input link, packets held
     ck_probe_count_t [NUM_PORTS-1:0][IN_COUNTERS-1:0] port;
     ck_probe_count_t [NODE_COUNTERS-1:0] node;
-    ck_probe_count_t [NUM_LINKS-1:0][LINK_COUNTERS-1:0] link;
   } ck_probe_t;
 endpackage
 
@@ -87,9 +74,6 @@ module ck_torus_probe
     input  logic             [NUM_PORTS-1:0]                   in_busy,
     input  logic             [NUM_PORTS-1:0]                   in_last,
     input  logic             [NUM_PORTS-1:0]                   in_valid,
-    input  logic             [NUM_PORTS-1:0]                   in_head,
-    input  logic             [NUM_PORTS-1:0]                   in_free,
-    input  logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] out_credit,
     input  logic             [NUM_PORTS-1:0]                   read_valid,
     input  logic             [NUM_PORTS-1:0][NUM_VCS-1:0][OCC_W-1:0] occupancy,
     input  logic             [NUM_PORTS-1:0]                   out_enable,
@@ -248,20 +232,6 @@ module ck_torus_probe
         end
       end
 
-      // CREDITS OF EACH LINK
-      for (int l = 0; l < NUM_LINKS; l++) begin
-        next.link[l][LINK_TAKEN] += 32'(take[l].valid);
-        for (int vc = 0; vc < NUM_VCS; vc++) next.link[l][LINK_RETURNED] += 32'(out_credit[l][vc]);
-        next.link[l][LINK_ARRIVED] += 32'(in_valid[l] && in_head[l]);
-        next.link[l][LINK_FREED] += 32'(in_free[l]);
-        for (int vc = 0; vc < NUM_VCS; vc++) begin
-          if (!bid[l][vc][0].valid) continue;
-          if (!req[l][vc][0].valid) next.link[l][LINK_HELD_NO_VC] += 32'(occupancy[l][vc]);
-          else if (out_joined[req[l][vc][0].out_port] && !(grant[l].valid && grant[l].in_vc == ck_vc_t'(vc)))
-            next.link[l][LINK_HELD_BLOCKED] += 32'(occupancy[l][vc]);
-        end
-      end
-
       // ESCAPE DROPS
       for (int o = 0; o < NUM_LINKS; o++) begin
         if (!take[o].valid || !is_adaptive(take[o].in_vc)) continue;
@@ -315,11 +285,6 @@ bind ck_icn ck_torus_probe #(
     .in_busy       (u_router.in_busy),
     .in_last       (u_router.in_last),
     .in_valid      (u_router.in_valid),
-    .in_head       ({u_router.in_flit[7].head, u_router.in_flit[6].head, u_router.in_flit[5].head,
-                     u_router.in_flit[4].head, u_router.in_flit[3].head, u_router.in_flit[2].head,
-                     u_router.in_flit[1].head, u_router.in_flit[0].head}),
-    .in_free       (u_router.in_free_valid),
-    .out_credit    (u_router.out_credit),
     .read_valid    (u_router.read_valid),
     .occupancy     (u_router.in_occupancy),
     .out_enable    (u_router.out_enable),

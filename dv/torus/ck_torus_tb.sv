@@ -75,20 +75,6 @@ module ck_torus_tb;
   bit breakdown;
   ck_probe_t probes[NODES];
   longint unsigned credit_waits[NUM_LINKS][3];  // VC-cycles: all, room downstream, slots full too
-  typedef enum int unsigned {
-    PLACE_WIRE,     // taken, header not yet in the input buffer
-    PLACE_BUFFER,   // in the input buffer
-    PLACE_NO_VC,    // of those, in a VC whose head has no output VC
-    PLACE_BLOCKED,  // of those, in a VC whose head waits on an output joined elsewhere
-    PLACE_BACK,     // freed, not yet returned upstream
-    PLACE_IDLE,     // returned, not taken
-    CREDIT_PLACES
-  } ck_credit_place_e;
-  longint unsigned credit_place[NUM_LINKS][CREDIT_PLACES];  // credit-cycles per input link
-  longint unsigned credit_reuse[NUM_LINKS][2];  // per input link: cycles from free to next take, takes
-  longint unsigned free_stamp[NODES][NUM_LINKS][$];  // per input, freed credits not yet taken again
-  ck_probe_count_t [NUM_LINKS-1:0][LINK_COUNTERS-1:0] link_seen[NODES];
-  bit credit_started[NODES][NUM_LINKS];
 
   // CLOCK AND WATCHDOGS
   initial begin
@@ -320,53 +306,6 @@ module ck_torus_tb;
             if (probes[partner].used_slots[l^1] >= 8'(CK_CFG_DEFAULT.ibuf_credits))
               credit_waits[l][2] += waits;
           end
-        end
-      end
-    end
-  end
-
-  // WHERE EACH LINK'S CREDITS ARE
-  // Every credit of an input is in one place: taken and on its way (router output, link, PHY),
-  // held in the input buffer, freed and on its way back, or idle at the upstream output. Freed
-  // credits queue per input in order of their free, and each take upstream ends the wait of
-  // the oldest, so the mean wait does not depend on which VC takes it.
-  always @(posedge clk) begin
-    if (breakdown && model != null) begin
-      for (int n = 0; n < N; n++) begin
-        for (int p = 0; p < NUM_LINKS; p++) begin
-          int unsigned up;
-          ck_probe_count_t [LINK_COUNTERS-1:0] here;
-          ck_probe_count_t [LINK_COUNTERS-1:0] there;
-          if (!links_used[p]) continue;
-          up = p % 2 == 0 ? plus_of[n][p/2] : minus_of[n][p/2];
-          here = probes[n].link[p];
-          there = probes[up].link[p^1];
-          if (!credit_started[n][p]) begin
-            repeat (CK_CFG_DEFAULT.ibuf_credits) free_stamp[n][p].push_back(0);
-            credit_started[n][p] = 1;
-          end
-          credit_place[p][PLACE_WIRE] += 32'(there[LINK_TAKEN] - here[LINK_ARRIVED]);
-          credit_place[p][PLACE_BUFFER] += 32'(here[LINK_ARRIVED] - here[LINK_FREED]);
-          credit_place[p][PLACE_NO_VC] += 32'(here[LINK_HELD_NO_VC] - link_seen[n][p][LINK_HELD_NO_VC]);
-          credit_place[p][PLACE_BLOCKED] += 32'(here[LINK_HELD_BLOCKED]
-              - link_seen[n][p][LINK_HELD_BLOCKED]);
-          credit_place[p][PLACE_BACK] += 32'(here[LINK_FREED] - there[LINK_RETURNED]);
-          credit_place[p][PLACE_IDLE] += CK_CFG_DEFAULT.ibuf_credits
-              - 32'(there[LINK_TAKEN] - there[LINK_RETURNED]);
-          repeat (32'(here[LINK_FREED] - link_seen[n][p][LINK_FREED]))
-            free_stamp[n][p].push_back(cycle);
-          link_seen[n][p][LINK_FREED] = here[LINK_FREED];
-          link_seen[n][p][LINK_HELD_NO_VC] = here[LINK_HELD_NO_VC];
-          link_seen[n][p][LINK_HELD_BLOCKED] = here[LINK_HELD_BLOCKED];
-          repeat (32'(there[LINK_TAKEN] - link_seen[n][p][LINK_TAKEN])) begin
-            longint unsigned stamp;
-            stamp = free_stamp[n][p].size() == 0 ? 0 : free_stamp[n][p].pop_front();
-            if (stamp != 0) begin
-              credit_reuse[p][0] += cycle - stamp;
-              credit_reuse[p][1] += 1;
-            end
-          end
-          link_seen[n][p][LINK_TAKEN] = there[LINK_TAKEN];
         end
       end
     end

@@ -111,8 +111,6 @@ typedef struct {
   longint unsigned cycle;
   ck_probe_t probe[NODES];
   longint unsigned credit[NUM_LINKS][3];
-  longint unsigned place[NUM_LINKS][CREDIT_PLACES];
-  longint unsigned reuse[NUM_LINKS][2];
 } ck_torus_sample_t;
 
 task automatic sample(output ck_torus_sample_t snap);
@@ -126,8 +124,6 @@ task automatic sample(output ck_torus_sample_t snap);
   snap.host = host_activity;
   snap.probe = probes;
   snap.credit = credit_waits;
-  snap.place = credit_place;
-  snap.reuse = credit_reuse;
   for (int n = 0; n < N; n++) begin
     for (int l = 0; l < NUM_LINKS; l++) snap.link_flits[n][l] = monitors[n*NUM_LINKS+l].flits;
   end
@@ -280,21 +276,6 @@ function automatic void breakdown_report(input ck_torus_sample_t first,
     full = real'(last.credit[l][2] - first.credit[l][2]);
     $display("  %s: %0.3f, %0.1f %% (%0.1f %%)", names[l], waits / real'(N) / cycles,
              waits == 0.0 ? 0.0 : 100.0 * room / waits, waits == 0.0 ? 0.0 : 100.0 * full / waits);
-  end
-
-  // Where the credits of each link input are
-  $display("packet credits per link input, mean per cycle over nodes: taken and on the wire, in the input buffer (head without output VC, head behind a joined output), freed and on the way back, idle upstream; cycles from a free to the next take upstream");
-  $display("  port   wire  buffer  no-VC  blocked   back   idle  free-to-take");
-  for (int p = 0; p < NUM_LINKS; p++) begin
-    real value[CREDIT_PLACES];
-    real takes;
-    if (!links_used[p]) continue;
-    foreach (value[k]) value[k] = real'(last.place[p][k] - first.place[p][k]) / real'(N) / cycles;
-    takes = real'(last.reuse[p][1] - first.reuse[p][1]);
-    $display("  %-4s %6.2f %7.2f %6.2f %8.2f %6.2f %6.2f %13.1f", names[p], value[PLACE_WIRE],
-             value[PLACE_BUFFER], value[PLACE_NO_VC], value[PLACE_BLOCKED], value[PLACE_BACK],
-             value[PLACE_IDLE],
-             takes == 0.0 ? 0.0 : real'(last.reuse[p][0] - first.reuse[p][0]) / takes);
   end
 
   // Host side per node
