@@ -339,14 +339,12 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   - The third attempt starts from two what-if runs of `torus_432_load_short` that change no
     design: the PHY at 1 cycle each way instead of 20 (`+latency=1`, a short credit loop), and
     input buffers of twice the size with the same reservations (42 packet slots, 384 flits, on a
-    copy). With `+breakdown` the torus bench also reports, per link input and as the mean over the
-    nodes, the packet credits taken and on their way to the input (router output, link and PHY),
-    held in the input buffer (and of those, in VCs whose head has no output VC or waits on an
-    output joined to another input), freed and on their way back, and idle at the upstream
-    output, with the mean cycles from a packet's free to the next take of a credit upstream
-    (first in, first out per input). That report has been verilated but not yet run, and the
-    double-size buffer was not built. The short credit loop was run on seed 12 only (seeds 15
-    and 16 did not finish), on this design:
+    copy). A per-link-input report of where the packet credits are (on the wire, held in the
+    input buffer, on their way back, idle upstream) and how long a freed credit waits for its
+    next use was written for `+breakdown` and taken out again, because its first run in
+    `torus_432_load_short` used 24 GB and was stopped by the kernel. It most likely counted from
+    the probes' values before reset. The double-size buffer was not built. The short credit loop
+    was run on seed 12 only (seeds 15 and 16 did not finish), on `c2c0ccf`:
 
     | PHY each way | window after warm-up | accepted | escape entries |
     |---|---|---|---|
