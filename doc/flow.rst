@@ -566,7 +566,8 @@ testbench built with ``--threads N`` takes N cores. A compile takes the free cor
 of the machine, instead of waiting for a fixed number. A hierarchical build holds two cores and
 runs up to half the machine's jobs, because it verilates its blocks mostly one at a time. The
 two torus sizes share their node block, whose C++ is the same in both, so they build one after
-the other, and with ccache (as ``.ci/run`` sets it) the second compiles only its top level.
+the other, and with ccache (as ``.ci/run`` sets it) the second can take the block's objects from
+the first.
 
 Work starts in order of its expected length, so the longest chain of build and test starts
 first. A bench's chain is its build and then its longest test, or all of its tests spread over
@@ -624,3 +625,28 @@ the table.
 total ``N passed, N failed``. Each proof task takes one core, and the longest start first.
 Compiles go through ccache, whose cache starts empty in a fresh clone, so it saves only the C++
 that two benches share, such as the node block of the two torus sizes.
+
+On two cores (``taskset -c 0,1``, clean clone, design of ``e17ea2c``) a run took 131 minutes,
+with both cores busy throughout. The work per step was:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - minutes
+   * - lint, elab
+     - 1 each
+   * - formal, 17 targets
+     - 34 of one core (starvation bound proof 19)
+   * - 18 bench builds
+     - 105 holding one or two cores (torus 31 and 16, top 16 and 10, router 10 and 8)
+   * - 265 tests
+     - 80 of one core (torus 31, top 25, router 15)
+   * - 30 planted faults
+     - 41 of one core (router rows 36)
+   * - coverage
+     - under 1
+
+To end within 100 minutes this work must drop by about a quarter. The largest parts left are the
+32-node torus bench's top level at ``-O2``, the second top-bench build for the small tracker, the
+router bench's verilation in each of its 16 planted faults, and the starvation bound proof.

@@ -395,14 +395,17 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   open their gates during reset. `csr_first_cycle` reads each of them in the first cycle after a
   reset with an edge and finds its reset value, and `top_first_cycle_regs` does so at the top level
   for one initial state only.
-- `.ci/run` does not yet finish within 100 minutes on two cores. On a clean clone with an empty
-  HOME under `taskset -c 0,1`, on the design of `e17ea2c`, lint and elab took 1 minute each, the
-  17 proof targets 34 minutes of one core (the starvation bound proof alone 19 minutes, started
-  first), and the top bench built in 16 minutes on one core, of which Verilator took 2 minutes
-  (13 minutes with its gate dedupe pass). After 55 minutes it had built 5 of its 18 benches and
-  run 83 of 267 tests (35 minutes of one core), so the builds, tests and planted faults left come
-  to well over the remaining 45 minutes. On 8 idle cores an earlier run of this design took 44
-  minutes (330 passed, 0 failed). The coverage figures above are of an earlier design.
+- `.ci/run` takes 131 minutes on two cores, past its 120-minute limit. On a clean clone with an
+  empty HOME under `taskset -c 0,1`, on the design of `e17ea2c`, it ended with 330 passed and 1
+  failed: `top_reset_both`, listed as a known failure, passed (XPASS), which counts as a failure and
+  was not looked into. Coverage passed (lines 97.9 %, branches 97.9 %, 81 of 81 cover points). The
+  two cores were busy throughout, so the time is the work: lint 1 minute, elab 1, the 17 proof
+  targets 34 core-minutes (the starvation bound proof 19), the 18 bench builds 105 minutes of
+  holding one or two cores (9-node torus 16, 32-node torus 31, top 16 and 10, router 10, router with
+  assertions 8), the 265 tests 80 core-minutes (torus 31, top 25, router 15), the 30 planted faults
+  41 (the 16 router rows 36), and coverage 4 seconds. Verilator's gate dedupe alone had taken 13
+  minutes of each top-bench build before it was turned off. On 8 idle cores an earlier run of this
+  design took 44 minutes (330 passed, 0 failed).
 - Top-level gaps. The two-node bench does not yet drive the `wake_error` interrupt source (it
   needs a PHY fault), the interrupt bits of `nack_sent` and of the link sources (partner reset,
   lost word, lost packet), an event and a clearing write at the same edge, a 1 MiB message, the
