@@ -453,14 +453,19 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   `rst_n` low over at least one clock edge. `csr_first_cycle` reads every register in the first
   cycle after a reset, and `top_first_cycle_regs` does so at the top level on six initial states
   (the rows `_s71` to `_s75` with it).
-- `.ci/run` does not yet finish within 100 minutes on two cores. On a clean clone with an empty
-  HOME under `taskset -c 0,1`, on the design of `e17ea2c`, lint and elab took 1 minute each, the
-  17 proof targets 34 minutes of one core (the starvation bound proof alone 19 minutes, started
-  first), and the top bench built in 16 minutes on one core, of which Verilator took 2 minutes
-  (13 minutes with its gate dedupe pass). After 55 minutes it had built 5 of its 18 benches and
-  run 83 of 267 tests (35 minutes of one core), so the builds, tests and planted faults left come
-  to well over the remaining 45 minutes. On 8 idle cores an earlier run of this design took 44
-  minutes (330 passed, 0 failed). The coverage figures above are of an earlier design.
+- `.ci/run` takes 131 minutes on two cores, past its 120-minute limit. On a clean clone with an
+  empty HOME under `taskset -c 0,1`, on the design of `e17ea2c`, it ended with 330 passed and 1
+  failed: `top_reset_both`, then listed as a known failure, passed (XPASS), which counts as a
+  failure. Its check has since been corrected and the mark taken off. Coverage passed (lines 97.9 %, branches 97.9 %, 81 of 81 cover points). The
+  two cores were busy throughout, so the time is the work: lint 1 minute, elab 1, the 17 proof
+  targets 34 core-minutes (the starvation bound proof 19), the 18 bench builds 105 minutes of
+  holding one or two cores (9-node torus 16, 32-node torus 31, top 16 and 10, router 10, router with
+  assertions 8), the 265 tests 80 core-minutes (torus 31, top 25, router 15), the 30 planted faults
+  41 (the 16 router rows 36), and coverage 4 seconds. Verilator's gate dedupe alone had taken 13
+  minutes of each top-bench build before it was turned off. On 8 idle cores an earlier run of this
+  design took 44 minutes (330 passed, 0 failed). The design that lands adds 21 two-node rows
+  to that work, so its two-core time is longer still, and it was not measured on two cores.
+  CI8_PLACEHOLDER
 - Top-level gaps. No top-level row shows that a timed-out receive message keeps its tracker entry
   until its write responses return (the eject unit bench does).
 - The new two-node rows for the link, power and host gaps (wake errors, partner reset with lost
