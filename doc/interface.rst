@@ -736,12 +736,18 @@ good word that shows the partner not fresh, or after 1,024 cycles without any wo
   counters as its baseline, then applies only later differences. Occupancy alone is not enough,
   because the surviving buffer keeps draining during training.
 
-``partner_fresh`` in ``LINK_STATUS`` is set by the fresh TRAIN word that the surviving side acts
-on, and cleared by the first good word that shows the partner not fresh (a TRAIN word without
-``fresh`` or any other good word) or by 1,024 cycles without any word while the link is enabled.
-A word on ``phy_rx`` in cycle ``r`` changes it from cycle ``r + 3``. It reads zero after the
-node's own reset and keeps its value while the link is disabled. It is the ``echo`` bit of the
-TRAIN words.
+When both sides are fresh, as in the first bring-up after a reset of the machine, each side acts
+on the other's first good fresh TRAIN word in the same way. Neither has sent a flit yet, so
+nothing is dropped, and each sets the ``echo`` bit that the other waits for. The ``echo`` bit is
+set by every fresh TRAIN word that this side acts on, and cleared by the first good word that
+shows the partner not fresh (a TRAIN word without ``fresh`` or any other good word) or by 1,024
+cycles without any word while the link is enabled.
+
+``partner_fresh`` in ``LINK_STATUS`` tells software that the partner lost its state while this
+side kept its own. It is set by a fresh TRAIN word that this side acts on when this side is no
+longer fresh itself, and cleared with ``echo``. A bring-up in which both sides are fresh
+therefore leaves it clear. A word on ``phy_rx`` in cycle ``r`` changes it from cycle ``r + 3``.
+It reads zero after the node's own reset and keeps its value while the link is disabled.
 
 Protocol model
 ~~~~~~~~~~~~~~

@@ -45,7 +45,8 @@ Fields not listed read as zero and ignore writes. The reset value is zero unless
      - LINK_STATUS
      - RO
      - link l at bits 3l+2:3l: state 1:0 (0 down, 1 training, 2 up, 3 low power),
-       partner_fresh 2
+       partner_fresh 2 (the partner lost its state while this link kept its own, clear after a
+       bring-up in which both ends were fresh, under Partner reset of the interface specification)
    * - 0x024
      - IRQ_STATUS
      - RW1C

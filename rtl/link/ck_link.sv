@@ -70,6 +70,7 @@ module ck_link
   logic           fresh;
   logic           seen;
   logic           partner_fresh;
+  logic           partner_lost;
   logic           partner_reset;
   logic           retrain;
   logic           restart_q;
@@ -134,6 +135,7 @@ module ck_link
       .fresh          (fresh),
       .seen           (seen),
       .partner_fresh  (partner_fresh),
+      .partner_lost   (partner_lost),
       .partner_reset  (partner_reset),
       .retrain        (retrain),
       .restart_q      (restart_q),
@@ -283,7 +285,7 @@ module ck_link
   always_comb begin
     status               = '0;
     status.state         = state;
-    status.partner_fresh = partner_fresh;
+    status.partner_fresh = partner_lost;
 
     evt                  = '0;
     evt.crc_error        = rx_crc_error;
@@ -333,6 +335,8 @@ module ck_link
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {rx_valid, tx_ready, phy_tx.valid, tx_restart, tx_load}
   ));
+  a_bring_up_reports_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh |-> !status.partner_fresh);
   a_restart_load_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(tx_restart && tx_load));
   a_power_inputs_known :

@@ -17,6 +17,7 @@ module ck_link_train
     output logic           fresh,            // no bring-up completed since reset
     output logic           seen,             // run of good TRAIN words received
     output logic           partner_fresh,    // partner reset acted on, partner not yet up
+    output logic           partner_lost,     // the same, acted on while this end survived
     // PULSES
     output logic           partner_reset,    // same cycle as the TRAIN word
     output logic           retrain,          // same cycle as the word or lock loss
@@ -48,6 +49,7 @@ module ck_link_train
   logic [SILENCE_W-1:0] silence_count;
   logic active;
   logic silent;
+  logic survived;
 
   // QUIET AND SILENCE
   // After reset the link sends nothing and ignores its input for QUIET cycles. A partner that
@@ -167,6 +169,7 @@ module ck_link_train
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       partner_fresh   <= 1'b0;
+      survived        <= 1'b0;
       loaded          <= 1'b0;
       restart_q       <= 1'b0;
       restart_hold    <= 1'b0;
@@ -175,6 +178,10 @@ module ck_link_train
     end else begin
       if (partner_reset) partner_fresh <= 1'b1;
       else if ((word_train && !word_fresh) || word_other || silent) partner_fresh <= 1'b0;
+
+      // Both ends act on each other's fresh words in a first bring-up, which sets the echo that
+      // each needs to load. Only an end that has been up since its own reset reports the loss.
+      if (partner_reset) survived <= !fresh;
 
       restart_q    <= partner_reset;
 
@@ -191,6 +198,8 @@ module ck_link_train
   always_ff @(posedge clk) begin
     if (load_word) load_count_q <= word.occupancy;
   end
+
+  assign partner_lost = partner_fresh && survived;
 
   assign region_base  = load_word || partner_reset;
   assign region_block = fresh && !loaded && !load_word;
