@@ -305,6 +305,15 @@ instance of the unit hits it, in any bench.
      - ``ck_pwr``
      - 7
      - ``pwr_unit_random`` (all 7), ``top_idle_resume`` (all but ENTRY to ON)
+   * - ``partner_fresh`` of ``LINK_STATUS`` set, on a link whose end was up since its own reset
+       when the partner came back fresh (``c_partner_lost``)
+     - ``ck_link``
+     - 1
+     - ``link_partner_reset_a``, ``link_partner_reset_b``, ``link_reset_twice``,
+       ``link_unit_partner_reset``, ``link_unit_partner_reset_errors``,
+       ``link_unit_lp_partner_reset``, ``top_link_partner_fresh``, ``top_link_partner_reset``,
+       ``top_node_reset``, ``top_reset_node0``, ``top_reset_low_power``, ``top_reset_pulse_1``,
+       ``top_reset_pulse_2``, ``top_first_conn_reset``
    * - a replay that starts while the port is in WAKE or within 128 cycles after it
        (``c_replay_during_wake``)
      - ``ck_link``

@@ -21,6 +21,7 @@ bind ck_link ck_cover_link u_cover_link (
     .pwr_ctl   (pwr_ctl),
     .pwr       (pwr),
     .evt       (evt),
+    .partner_lost(status.partner_fresh),
     .region_due(region_due)
 );
 

@@ -9,6 +9,7 @@ module ck_cover_link
     input ck_link_pwr_ctl_t pwr_ctl,
     input ck_link_pwr_t     pwr,
     input ck_link_evt_t     evt,
+    input logic             partner_lost,  // partner_fresh of LINK_STATUS
     input logic             region_due
 );
 
@@ -43,6 +44,9 @@ module ck_cover_link
   c_lp_ack: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_LP_ACK]);
   c_lp_nak: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_LP_NAK]);
   c_lp_cancel: cover property (@(posedge clk) disable iff (!rst_n) ctl_seen[CTL_LP_CANCEL]);
+
+  // PARTNER RESET
+  c_partner_lost: cover property (@(posedge clk) disable iff (!rst_n) $rose(partner_lost));
 
   // LOW POWER
   c_replay_during_wake: cover property (@(posedge clk) disable iff (!rst_n)

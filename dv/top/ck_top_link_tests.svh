@@ -966,9 +966,10 @@
   endtask
 
   // PARTNER FRESH
-  // Node 1 is reset and every word towards it is lost, so it keeps sending TRAIN words with
-  // fresh set and node 0 keeps seeing a fresh partner. Once the words pass again both links
-  // come up and the partner is no longer fresh.
+  // The bring-up of the bench starts both nodes fresh, which leaves the bit clear from the first
+  // read that shows the links up. Node 1 is then reset and every word towards it is lost, so it
+  // keeps sending TRAIN words with fresh set and node 0 keeps seeing a fresh partner. Once the
+  // words pass again both links come up and the partner is no longer fresh.
   function automatic bit fresh_train(input ck_phy_rx_t rx);
     ck_ctl_word_t control;
     control = ck_ctl_word_t'(rx.word.data);

@@ -483,7 +483,11 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   wake delay, quiet and lightly loaded links, the `nack_sent` interrupt, a clearing write at the
   edge of an event, 1 MiB messages, connection resets with traffic and queued commands, reserved
   command bits, reset pulses of 1 and 2 cycles, receive timeouts at the edge) ran in the
-  `.ci/run` of this design. Those that fail are listed under Known failures. `top_link_quiet`
+  `.ci/run` of this design. Those that fail are listed under Known failures.
+  `top_link_partner_fresh` failed because in a bring-up where both ends are fresh each end acted
+  on the other's fresh TRAIN words and showed `partner_fresh` until the partner's first word after
+  training arrived, a PHY trip after the partner came up. The bit is now set only on an end that
+  has been up since its own reset (Partner reset), and the row passes. `top_link_quiet`
   and `top_link_light_load` measured 271 cycles of longest silence and 1.05 control words per
   single-packet message each way on `c2c0ccf`, before the early credit rule.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
@@ -494,9 +498,6 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 - Known failures (rows marked `xfail` in `dv/top/tests.list`). Each was written from the
   specification and fails on this design, and the cause, in the design or in the test, is not yet
   found.
-  - `top_link_partner_fresh`: `LINK_STATUS` reads `partner_fresh` set on both links of both
-    nodes after an ordinary bring-up (0x36). The specification clears the bit at the
-    first good word that shows the partner not fresh (Partner reset).
   - `top_sconn_reset_queued`: with both ends of a connection reset while two messages wait for
     their write responses and six commands are queued, node 0 counts no `drop_pkt`, where the
     test expects the two ACKs of the old generation to be dropped there (Receive connection
