@@ -543,7 +543,7 @@ package ck_pkg;
   } ck_link_state_e;
 
   typedef struct packed {
-    logic           partner_fresh;  // partner came out of reset since the last bring-up
+    logic           partner_fresh;  // partner lost its state while this end kept its own
     ck_link_state_e state;
   } ck_link_status_t;
 
