@@ -1074,7 +1074,8 @@ same way as an EAGER_FIRST.
 
 Message timeout. With ``MSG_TIMEOUT`` nonzero, a send message without an ACK or NACK that many
 cycles after its last packet was sent completes with status TIMEOUT (``tx_timeout``). The send
-timeout may be detected up to 66 cycles late, and later responses of such a message are dropped.
+timeout may be detected up to 66 cycles late, and later responses of such a message are dropped
+and counted (``drop_pkt``).
 
 At the receiver only the head message of a connection, its oldest entry not yet released, is
 timed. Its timer starts in the cycle the message becomes the head, which is when its EAGER_FIRST
@@ -1110,7 +1111,9 @@ The next entry of the connection becomes the head when the TIMEOUT completion is
 its timer starts then. The sender gets no ACK and completes the message with its own timeout.
 
 Connection reset. SCONN_RESET completes every unanswered message of the connection with TIMEOUT,
-without counting it, and later responses to them are dropped.
+without counting it. An ACK or NACK that reaches the sender later for one of them carries the
+old generation, so it matches no unanswered message and is dropped and counted (``drop_pkt``),
+never taken by a new message of the same sequence number.
 
 RCONN_RESET sets the expected sequence number to zero and closes the newest message, so its later
 EAGER_NEXT packets are dropped. Each entry of the connection is found complete or closed at the

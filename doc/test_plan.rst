@@ -335,6 +335,11 @@ instance of the unit hits it, in any bench.
      - ``ck_inject``
      - 1
      - ``inject_unit_sconn_reset_data``, ``inject_unit_rdv_connreset``
+   * - an ACK or NACK that matches no unanswered message at the sender, such as one of the old
+       generation after SCONN_RESET (``c_answer_dropped``)
+     - ``ck_inject``
+     - 1
+     - ``top_sconn_reset_queued``
    * - OKAY, SLVERR and DECERR on AXI reads (``c_read_okay``, ``c_read_slverr``,
        ``c_read_decerr``)
      - ``ck_inject``

@@ -64,6 +64,7 @@ module ck_inject_reduced
     input  logic                                scpl_ready,
     output ck_cpl_t                             scpl,
     output ck_inject_evt_t                      evt,
+    output logic                                resp_drop,
     output logic                                idle
 );
 
@@ -96,6 +97,7 @@ module ck_inject_reduced
       .scpl_ready     (scpl_ready),
       .scpl           (scpl),
       .evt            (evt),
+      .resp_drop      (resp_drop),
       .idle           (idle)
   );
 
@@ -140,6 +142,7 @@ module ck_eject_reduced
     input  ck_cpl_t                                                          scpl,
     output ck_cpl_req_t                                                      cpl_req,
     input  ck_cpl_rsp_t                                                      cpl_rsp,
+    input  logic                                                             resp_drop,
     output ck_eject_evt_t                                                    evt,
     output logic                                                             idle
 );
@@ -172,6 +175,7 @@ module ck_eject_reduced
       .scpl           (scpl),
       .cpl_req        (cpl_req),
       .cpl_rsp        (cpl_rsp),
+      .resp_drop      (resp_drop),
       .evt            (evt),
       .idle           (idle)
   );

@@ -47,7 +47,8 @@ bind ck_inject ck_cover_inject u_cover_inject (
     .inj_flit     (inj_flit),
     .sconn_reset  (sconn_reset),
     .rx_resp_valid(rx_resp_valid),
-    .rx_resp      (rx_resp)
+    .rx_resp      (rx_resp),
+    .resp_drop    (resp_drop)
 );
 
 bind ck_eject ck_cover_eject u_cover_eject (

@@ -9,7 +9,8 @@ module ck_cover_inject
     input ck_flit_t    [NUM_HOSTS-1:0]    inj_flit,
     input logic                           sconn_reset,
     input logic                           rx_resp_valid,
-    input ck_resp_t                       rx_resp
+    input ck_resp_t                       rx_resp,
+    input logic                           resp_drop
 );
 
   logic                 read_beat;
@@ -44,5 +45,6 @@ module ck_cover_inject
       rx_resp_valid && rx_resp.ptype == PT_NACK);
   c_conn_reset_data_open: cover property (@(posedge clk) disable iff (!rst_n)
       sconn_reset && data_open != '0);
+  c_answer_dropped: cover property (@(posedge clk) disable iff (!rst_n) resp_drop);
 
 endmodule

@@ -66,6 +66,7 @@ module ck_eject_tb;
       .scpl           (scpl),
       .cpl_req        (cpl_req),
       .cpl_rsp        (cpl_rsp),
+      .resp_drop      (1'b0),
       .evt            (evt),
       .idle           (idle)
   );

@@ -177,6 +177,7 @@ module ck_eject_formal
       .scpl           ('0),
       .cpl_req        (cpl_req),
       .cpl_rsp        (cpl_rsp),
+      .resp_drop      (1'b0),
       .evt            (evt),
       .idle           (idle)
   );

@@ -54,6 +54,7 @@ module ck_inject_tb;
   logic                                scpl_ready;
   ck_cpl_t                             scpl;
   ck_inject_evt_t                      evt;
+  logic                                resp_drop;
   logic                                idle;
 
   // CLOCK GATE
@@ -100,6 +101,7 @@ module ck_inject_tb;
       .scpl_ready     (scpl_ready),
       .scpl           (scpl),
       .evt            (evt),
+      .resp_drop      (resp_drop),
       .idle           (idle)
   );
 

@@ -39,6 +39,7 @@ module ck_eject
     output cpl_req_t                                                          cpl_req,
     input  cpl_rsp_t                                                          cpl_rsp,
     // EVENTS
+    input  logic                                                              resp_drop,
     output ck_eject_evt_t                                                     evt,
     output logic                                                              idle
 );
@@ -238,11 +239,12 @@ module ck_eject
   end
 
   // EVENTS
-  // Drops from the two sources can meet in one cycle, so the surplus is held and sent later.
-  logic [2:0] drop_pending_q;
-  logic [2:0] drop_total;
+  // Drops from the three sources can meet in one cycle, so the surplus is held and sent later.
+  // A response is dropped either here (poisoned) or at the sender's match, never both.
+  logic [3:0] drop_pending_q;
+  logic [3:0] drop_total;
 
-  assign drop_total = drop_pending_q + 3'(msg_drop) + 3'(rsp_drop);
+  assign drop_total = drop_pending_q + 4'(msg_drop) + 4'(rsp_drop) + 4'(resp_drop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,11 +291,12 @@ module ck_eject
   a_scpl_stable :
   assert property (@(posedge clk) disable iff (!rst_n) scpl_valid && !scpl_ready |=> scpl_valid);
   a_drop_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_pending_q < 3'd6);
+  assert property (@(posedge clk) disable iff (!rst_n) drop_pending_q < 4'd12);
   // Without a wake term the unit stays idle, so a gated clock may stay off.
   a_idle_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    idle && ej_valid == '0 && !scpl_valid && !rconn_reset && !axi_rsp.b_valid |=> idle);
+    idle && ej_valid == '0 && !scpl_valid && !rconn_reset && !axi_rsp.b_valid && !resp_drop
+    |=> idle);
 `endif
 
 endmodule

@@ -41,6 +41,7 @@ module ck_inject
     output ck_cpl_t                             scpl,
     // EVENTS
     output ck_inject_evt_t                      evt,
+    output logic                                resp_drop,        // counted as drop_pkt by ejection
     output logic                                idle              // nothing held or in flight
 );
 
@@ -154,6 +155,7 @@ module ck_inject
       .cts_entry       (cts_entry),
       .cts_tracker     (cts_tracker),
       .cts_drop        (evt.cts_drop),
+      .resp_drop       (resp_drop),
       .xfer_stop       (xfer_stop),
       .xfer_active     (xfer_active),
       .lookup_entry    (pick_entry),
@@ -392,7 +394,7 @@ module ck_inject
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     idle |-> inj_valid == '0 && !axi_req.ar_valid && !scpl_valid && evt.pkt_injected == '0
-        && !evt.timeout && !evt.cts_drop && !evt.read_error);
+        && !evt.timeout && !evt.cts_drop && !evt.read_error && !resp_drop);
 `endif
 
 endmodule

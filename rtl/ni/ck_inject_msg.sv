@@ -39,6 +39,7 @@ module ck_inject_msg
     output logic      [          XFER_W-1:0] cts_entry,
     output logic      [       TRACKER_W-1:0] cts_tracker,
     output logic                             cts_drop,
+    output logic                             resp_drop,         // ACK or NACK matching no message
     // TRANSFERS STOPPED BY A CONNECTION RESET
     output logic      [CFG.xfer_entries-1:0] xfer_stop,
     input  logic      [CFG.xfer_entries-1:0] xfer_active,
@@ -220,6 +221,13 @@ module ck_inject_msg
   assign unused_rx = ^rx_resp.dst;
   assign rx_hit    = rx_match != '0;
   assign rx_status = rx_q.nack ? ST_NACK : rx_q.status;
+
+  // An answer of an old generation, or one after its message timed out or was reset, matches no
+  // entry. It is dropped here and counted with the ejection side's drops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) resp_drop <= 1'b0;
+    else resp_drop <= rx_valid_q && !rx_hit;
+  end
 
   // CTS
   // The CTS names its transfer entry, which is read and compared, never searched. A CTS for an
@@ -556,7 +564,7 @@ module ck_inject_msg
     for (int e = 0; e < ENTRIES; e++) entry_live[e] = entry_valid[e];
   end
 
-  assign idle = entry_live == '0 && !scpl_valid_q && !rx_valid_q && !rx_cts_q;
+  assign idle = entry_live == '0 && !scpl_valid_q && !rx_valid_q && !rx_cts_q && !resp_drop;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -90,6 +90,7 @@ module ck_icn
   ck_resp_t                                                             resp;
   logic                                                                 rx_resp_valid;
   ck_resp_t                                                             rx_resp;
+  logic                                                                 resp_drop;
   logic                                                                 scpl_valid;
   logic                                                                 scpl_ready;
   ck_cpl_t                                                              scpl;
@@ -225,7 +226,7 @@ module ck_icn
       || cfg_written;
 
   assign eject_clk_en = !eject_idle || !ni_started_q || out_valid[PORT_H1:PORT_H0] != '0
-      || axi_rsp.b_valid || scpl_valid || rconn_reset || cfg_written;
+      || axi_rsp.b_valid || scpl_valid || resp_drop || rconn_reset || cfg_written;
 
   ck_clock_gate u_inject_gate (
       .clk        (clk),
@@ -275,6 +276,7 @@ module ck_icn
       .scpl_ready     (scpl_ready),
       .scpl           (scpl),
       .evt            (inject_evt),
+      .resp_drop      (resp_drop),
       .idle           (inject_idle)
   );
 
@@ -311,6 +313,7 @@ module ck_icn
       .scpl           (scpl),
       .cpl_req        (cpl_req),
       .cpl_rsp        (cpl_rsp),
+      .resp_drop      (resp_drop),
       .evt            (eject_evt),
       .idle           (eject_idle)
   );
