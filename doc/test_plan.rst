@@ -326,6 +326,11 @@ instance of the unit hits it, in any bench.
      - ``ck_eject_trk``
      - 1
      - ``top_nack_window``, ``top_nack_both``, ``eject_unit_nack``
+   * - RCONN_RESET finding on its connection both a complete entry and one still taking packets,
+       so one reset completes one and closes the other (``c_reset_complete_and_closed``)
+     - ``ck_eject_trk``
+     - 1
+     - ``top_rconn_reset_eager``
    * - a NACK received by the sender (``c_nack_received``)
      - ``ck_inject``
      - 1

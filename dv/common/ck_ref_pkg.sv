@@ -1037,9 +1037,10 @@ package ck_ref_pkg;
             if (!refused && m.delivered[m.cts_slot()] != 1)
               fail($sformatf("%s CTS delivered %0d times", m.name(), m.delivered[m.cts_slot()]));
           end
+          // A closed message gets no ACK at all (Receive connection reset)
           if (!m.response_seen && !closed(m))
             fail($sformatf("%s response never seen on a link", m.name()));
-          else if (m.delivered[m.resp_slot()] != 1)
+          else if (m.response_seen && m.delivered[m.resp_slot()] != 1)
             fail($sformatf("%s response delivered %0d times", m.name(),
                            m.delivered[m.resp_slot()]));
         end

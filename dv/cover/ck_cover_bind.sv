@@ -58,10 +58,18 @@ bind ck_eject ck_cover_eject u_cover_eject (
     .axi_rsp(axi_rsp)
 );
 
-bind ck_eject_trk ck_cover_tracker #(.CNT_W(CNT_W)) u_cover_tracker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .free_count(free_count)
+bind ck_eject_trk ck_cover_tracker #(
+    .ENTRIES(ENTRIES),
+    .CNT_W  (CNT_W)
+) u_cover_tracker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .free_count (free_count),
+    .close_valid(close_valid),
+    .close_conn (close_conn),
+    .listed     (~free_q & ~held_q),
+    .complete   (all_acc_q),
+    .entry_conn (conn_q)
 );
 
 bind ck_csr ck_cover_csr u_cover_csr (

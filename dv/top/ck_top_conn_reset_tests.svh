@@ -224,6 +224,13 @@
   // sender once it resets its own end. A message whose write responses were all back before the
   // disabling write must be complete, and one with a packet still to leave node 0 after that write
   // must be closed. Then both ends carry new messages numbered from zero.
+  //
+  // Both kinds must be there at the reset. In free traffic a message whose writes are back has
+  // its ACK at node 0 a few tens of cycles later, so node 1's completion port is held first. Its
+  // releases, and with them its ACKs, stop once the completion queue is full, while node 0 goes
+  // on sending. Node 0's reads are then stopped, which keeps the packets not yet read at node 0,
+  // and the reset waits until node 1 has written and been answered for everything that arrived.
+  localparam int unsigned EAGER_ACK_HOLD = 150;  // cycles of sending with node 1's ACKs held
   bit conn_pushing[NUM_NODES][2];
 
   task automatic conn_traffic(input int n, input int conn, input int unsigned count,
@@ -265,6 +272,23 @@
         // Node 0 stops offering new messages on connection 0, so every old one can be issued
         // within its window before the sender's reset below
         conn_pushing[0][0] = 0;
+        u_node1.u_cmd.hold_ready_low = 1;
+        repeat (EAGER_ACK_HOLD) @(posedge clk);
+        u_node0.u_mem.ready_percent = 0;
+        begin
+          longint unsigned quiet_since;
+          longint unsigned seen;
+          quiet_since = cycle;
+          seen = u_node1.u_mem.write_beats;
+          while ((cycle - quiet_since < QUIET_CYCLES || !u_node1.u_mem.idle()) &&
+                 cycle < max_cycles) begin
+            @(posedge clk);
+            if (u_node1.u_mem.write_beats != seen) begin
+              seen = u_node1.u_mem.write_beats;
+              quiet_since = cycle;
+            end
+          end
+        end
         apb_write(1, REG_RCONN_SRC, 32'(peer_of(1, 0)));
         disable_edge = cycle;
         foreach (model.messages[k]) begin
@@ -280,6 +304,8 @@
         model.set_rconn(1, 0, peer_of(1, 0), 0, next_generation);
         $display("[%0d] receive connection 0 of node 1 disabled at edge %0d and reset, %0d messages open",
                  cycle, disable_edge, old.size());
+        u_node0.u_mem.ready_percent = 100;
+        u_node1.u_cmd.hold_ready_low = 0;
 
         // Every old message leaves node 0, and the answers to the complete ones come back
         start = cycle;
