@@ -486,6 +486,13 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   `.ci/run` of this design. Those that fail are listed under Known failures. `top_link_quiet`
   and `top_link_light_load` measured 271 cycles of longest silence and 1.05 control words per
   single-packet message each way on `c2c0ccf`, before the early credit rule.
+- Two connection-reset rows that were known failures pass since the fixes that followed that
+  run. `top_sconn_reset_queued` failed in the design: the sender threw away the old
+  generation's ACKs without counting them as `drop_pkt`. `top_rconn_reset_eager` failed in the
+  bench: the reference model asked for an answer to each closed message, which gets none, and
+  the test's reset did not fall where old messages were both complete and still arriving.
+- `ck_inject` and `ck_eject` gained the `resp_drop` port for that count, so `make gate-test`
+  needs both units synthesized again, as `ck_ibuf` does.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
   so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
   return costs an extra replay.
@@ -497,10 +504,3 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   - `top_link_partner_fresh`: `LINK_STATUS` reads `partner_fresh` set on both links of both
     nodes after an ordinary bring-up (0x36). The specification clears the bit at the
     first good word that shows the partner not fresh (Partner reset).
-  - `top_sconn_reset_queued`: with both ends of a connection reset while two messages wait for
-    their write responses and six commands are queued, node 0 counts no `drop_pkt`, where the
-    test expects the two ACKs of the old generation to be dropped there (Receive connection
-    reset, which sends them with the message's own generation).
-  - `top_rconn_reset_eager`: a receive connection reset in mid-run of eager traffic does not fall
-    between complete messages and messages still arriving, as the test means it to, and the
-    reference model then expects responses to seven later messages that never come.
