@@ -1471,3 +1471,115 @@
     for (int k = 0; k < 4; k++) void'(send(k % 2, 0, 64 + 300 * k));
     wait_finished(20000);
   endtask
+
+  // TIMED-OUT RECEIVE MESSAGE WITH WRITES OUTSTANDING
+  // A three-burst message from node 0 to node 1, whose write responses node 1's memory holds.
+  // The receive timer last restarts at the third burst's AW handshake, in cycle T, so the message
+  // times out and its TIMEOUT record is taken in cycle T + MSG_TIMEOUT + 5. Its tracker entry
+  // stays in use until the last of its three responses is taken, then it is freed, and nothing
+  // else is released for it. The responses are let out slowly, so the entry is seen held with
+  // some of them back.
+  localparam int unsigned HELD_BURSTS = 3;
+  localparam int unsigned HELD_FREE_DELAY = 4;  // allowed from the last response to the free
+`ifdef CK_TB_SMALL_TRACKER
+  localparam int unsigned HELD_TRACKER = 32;
+`else
+  localparam int unsigned HELD_TRACKER = 256;
+`endif
+
+  task automatic test_rx_timeout_held();
+    ck_ref_msg       m;
+    longint unsigned bursts;
+    longint unsigned responses;
+    longint unsigned aw_cycle;
+    longint unsigned remote;
+    longint unsigned start;
+    longint unsigned freed_cycle;
+    int unsigned     entries;
+    int unsigned     held_with_some_back;
+    entries = HELD_TRACKER;
+    if (32'(u_node1.u_dut.u_eject.u_msg.free_count) != entries)
+      fail($sformatf("%0d tracker entries free at the start, expected %0d",
+                     u_node1.u_dut.u_eject.u_msg.free_count, entries));
+    apb_write(1, REG_MSG_TIMEOUT, 32'(RX_TIMEOUT_CYCLES));
+    apb_write(0, REG_MSG_TIMEOUT, 32'(4 * RX_TIMEOUT_CYCLES));
+    for (int n = 0; n < NUM_NODES; n++) begin
+      apb_write(n, IRQ_ENABLE_OFFSET, IRQ_ALL);
+      clear_irq(n);
+    end
+
+    u_node1.u_mem.hold_write_responses_until('1);
+    bursts = u_node1.u_mem.write_bursts;
+    responses = u_node1.u_mem.write_responses;
+    remote = ((next_dest[1] + 4095) & ~longint'(4095));
+    next_dest[1] = remote + 4096;
+    m = send(0, 0, HELD_BURSTS * PACKET_BYTES, 0, remote);
+    m.free = 1;  // its outcome at both ends is checked below
+    start = cycle;
+    while (u_node1.u_mem.write_bursts < bursts + HELD_BURSTS && cycle - start < 2000)
+      @(posedge clk);
+    aw_cycle = u_node1.u_mem.last_aw_cycle;
+    if (u_node1.u_mem.write_bursts != bursts + HELD_BURSTS)
+      fail($sformatf("%0d of %0d write bursts issued", u_node1.u_mem.write_bursts - bursts,
+                     HELD_BURSTS));
+
+    // Timeout and its record, with all three responses held
+    while (!m.recv_done && cycle - start < 8 * RX_TIMEOUT_CYCLES) @(posedge clk);
+    if (!m.recv_done || m.recv_status != ST_TIMEOUT)
+      fail($sformatf("%s: receive completion %0d with status %s, expected TIMEOUT", m.name(),
+                     m.recv_done, m.recv_done ? m.recv_status.name() : "-"));
+    else if (m.recv_cycle != aw_cycle + RX_TIMEOUT_CYCLES + RX_COMPLETION_DELAY)
+      fail($sformatf("%s: TIMEOUT record taken in cycle %0d, expected in cycle %0d", m.name(),
+                     m.recv_cycle, aw_cycle + RX_TIMEOUT_CYCLES + RX_COMPLETION_DELAY));
+    repeat (50) @(posedge clk);
+    if (u_node1.u_mem.write_responses != responses)
+      fail("a write response was taken while they were held");
+    if (32'(u_node1.u_dut.u_eject.u_msg.free_count) != entries - 1)
+      fail($sformatf("%0d tracker entries free after the TIMEOUT record, expected %0d",
+                     u_node1.u_dut.u_eject.u_msg.free_count, entries - 1));
+
+    // Responses let out one at a time, at random
+    u_node1.u_mem.valid_percent = 2;
+    u_node1.u_mem.hold_write_responses_until(0);
+    freed_cycle = 0;
+    held_with_some_back = 0;
+    start = cycle;
+    while (freed_cycle == 0 && cycle - start < 20000) begin
+      @(negedge clk);
+      if (32'(u_node1.u_dut.u_eject.u_msg.free_count) == entries) freed_cycle = u_node1.u_mem.cycle;
+      else if (u_node1.u_mem.write_responses - responses == HELD_BURSTS &&
+               u_node1.u_mem.cycle > u_node1.u_mem.last_response_cycle + HELD_FREE_DELAY)
+        fail("the entry is still held after its last write response");
+      else if (u_node1.u_mem.write_responses != responses) held_with_some_back++;
+      if (freed_cycle != 0 && u_node1.u_mem.write_responses - responses != HELD_BURSTS)
+        fail($sformatf("the entry was freed with %0d of %0d write responses taken",
+                       u_node1.u_mem.write_responses - responses, HELD_BURSTS));
+      if (total_errors() != 0) break;
+    end
+    u_node1.u_mem.valid_percent = 100;
+    if (freed_cycle == 0) fail("the timed-out entry was never freed");
+    else
+      $display("[%0d] entry freed %0d cycles after the last write response, held %0d cycles with some back",
+               cycle, freed_cycle - u_node1.u_mem.last_response_cycle, held_with_some_back);
+    if (held_with_some_back == 0)
+      fail("the responses came back together, so the entry was never seen held with some back");
+
+    wait_send_completion(m, 8 * RX_TIMEOUT_CYCLES);
+    repeat (200) @(posedge clk);
+    if (m.send_done && m.send_status != ST_TIMEOUT)
+      fail($sformatf("%s completed with %s at the sender, expected TIMEOUT", m.name(),
+                     m.send_status.name()));
+    if (m.response_seen) fail($sformatf("%s answered after its receive timeout", m.name()));
+    check_counter(1, NI_RX_TIMEOUT, 1, 1, "rx_timeout");
+    check_counter(1, NI_WRITE_ERROR, 0, 0, "write_error");
+    check_counter(0, NI_TX_TIMEOUT, 1, 1, "tx_timeout");
+    for (int n = 0; n < NUM_NODES; n++) begin
+      clear_irq(n);
+      apb_write(n, IRQ_ENABLE_OFFSET, '0);
+      apb_write(n, REG_MSG_TIMEOUT, '0);
+    end
+
+    // The connection carries on
+    for (int k = 0; k < 4; k++) void'(send(k % 2, 0, 64 + 300 * k));
+    wait_finished(20000);
+  endtask

@@ -1492,6 +1492,7 @@ module ck_top_tb;
       "sconn_reset_queued": test_sconn_reset_queued();
       "rx_timeout_last_cycle": test_rx_timeout_response(0);
       "rx_timeout_late": test_rx_timeout_response(1);
+      "rx_timeout_held": test_rx_timeout_held();
       "link_errors": test_link_errors();
       "link_sync_loss": test_link_sync_loss();
       "link_wake": test_link_wake();

@@ -476,8 +476,6 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   two new rows that fail are marked as known failures and two that pass lost their mark; and the
   credit report of the torus bench, whose first run stopped `torus_432_load_short` by using 24 GB,
   was taken out, which returns that bench to the version the row passed on before.
-- Top-level gaps. No top-level row shows that a timed-out receive message keeps its tracker entry
-  until its write responses return (the eject unit bench does).
 - The new two-node rows for the link, power and host gaps (wake errors, partner reset with lost
   words and packets, `partner_fresh`, idle entry with a credit return outstanding, the longest
   wake delay, quiet and lightly loaded links, the `nack_sent` interrupt, a clearing write at the
