@@ -1487,6 +1487,16 @@
   localparam int unsigned HELD_TRACKER = 256;
 `endif
 
+  // The gate-level test of ck_eject replaces the tracker by its netlist, which has no such net.
+  function automatic int unsigned node1_tracker_free();
+`ifdef CK_GATE_ck_eject
+    fail("the tracker's free count is not visible on the ck_eject netlist");
+    return 0;
+`else
+    return 32'(u_node1.u_dut.u_eject.u_msg.free_count);
+`endif
+  endfunction
+
   task automatic test_rx_timeout_held();
     ck_ref_msg       m;
     longint unsigned bursts;
@@ -1498,9 +1508,9 @@
     int unsigned     entries;
     int unsigned     held_with_some_back;
     entries = HELD_TRACKER;
-    if (32'(u_node1.u_dut.u_eject.u_msg.free_count) != entries)
-      fail($sformatf("%0d tracker entries free at the start, expected %0d",
-                     u_node1.u_dut.u_eject.u_msg.free_count, entries));
+    if (node1_tracker_free() != entries)
+      fail($sformatf("%0d tracker entries free at the start, expected %0d", node1_tracker_free(),
+                     entries));
     apb_write(1, REG_MSG_TIMEOUT, 32'(RX_TIMEOUT_CYCLES));
     apb_write(0, REG_MSG_TIMEOUT, 32'(4 * RX_TIMEOUT_CYCLES));
     for (int n = 0; n < NUM_NODES; n++) begin
@@ -1534,9 +1544,9 @@
     repeat (50) @(posedge clk);
     if (u_node1.u_mem.write_responses != responses)
       fail("a write response was taken while they were held");
-    if (32'(u_node1.u_dut.u_eject.u_msg.free_count) != entries - 1)
+    if (node1_tracker_free() != entries - 1)
       fail($sformatf("%0d tracker entries free after the TIMEOUT record, expected %0d",
-                     u_node1.u_dut.u_eject.u_msg.free_count, entries - 1));
+                     node1_tracker_free(), entries - 1));
 
     // Responses let out one at a time, at random
     u_node1.u_mem.valid_percent = 2;
@@ -1546,7 +1556,7 @@
     start = cycle;
     while (freed_cycle == 0 && cycle - start < 20000) begin
       @(negedge clk);
-      if (32'(u_node1.u_dut.u_eject.u_msg.free_count) == entries) freed_cycle = u_node1.u_mem.cycle;
+      if (node1_tracker_free() == entries) freed_cycle = u_node1.u_mem.cycle;
       else if (u_node1.u_mem.write_responses - responses == HELD_BURSTS &&
                u_node1.u_mem.cycle > u_node1.u_mem.last_response_cycle + HELD_FREE_DELAY)
         fail("the entry is still held after its last write response");

@@ -489,8 +489,6 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   generation's ACKs without counting them as `drop_pkt`. `top_rconn_reset_eager` failed in the
   bench: the reference model asked for an answer to each closed message, which gets none, and
   the test's reset did not fall where old messages were both complete and still arriving.
-- `ck_inject` and `ck_eject` gained the `resp_drop` port for that count, so `make gate-test`
-  needs both units synthesized again, as `ck_ibuf` does.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
   so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
   return costs an extra replay.
