@@ -335,6 +335,11 @@ instance of the unit hits it, in any bench.
      - ``ck_eject_trk``
      - 1
      - ``top_nack_window``, ``top_nack_both``, ``eject_unit_nack``
+   * - RCONN_RESET finding on its connection both a complete entry and one still taking packets,
+       so one reset completes one and closes the other (``c_reset_complete_and_closed``)
+     - ``ck_eject_trk``
+     - 1
+     - ``top_rconn_reset_eager``
    * - a NACK received by the sender (``c_nack_received``)
      - ``ck_inject``
      - 1
@@ -344,6 +349,11 @@ instance of the unit hits it, in any bench.
      - ``ck_inject``
      - 1
      - ``inject_unit_sconn_reset_data``, ``inject_unit_rdv_connreset``
+   * - an ACK or NACK that matches no unanswered message at the sender, such as one of the old
+       generation after SCONN_RESET (``c_answer_dropped``)
+     - ``ck_inject``
+     - 1
+     - ``top_sconn_reset_queued``
    * - OKAY, SLVERR and DECERR on AXI reads (``c_read_okay``, ``c_read_slverr``,
        ``c_read_decerr``)
      - ``ck_inject``

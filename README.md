@@ -476,8 +476,6 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   two new rows that fail are marked as known failures and two that pass lost their mark; and the
   credit report of the torus bench, whose first run stopped `torus_432_load_short` by using 24 GB,
   was taken out, which returns that bench to the version the row passed on before.
-- Top-level gaps. No top-level row shows that a timed-out receive message keeps its tracker entry
-  until its write responses return (the eject unit bench does).
 - The new two-node rows for the link, power and host gaps (wake errors, partner reset with lost
   words and packets, `partner_fresh`, idle entry with a credit return outstanding, the longest
   wake delay, quiet and lightly loaded links, the `nack_sent` interrupt, a clearing write at the
@@ -490,18 +488,13 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   has been up since its own reset (Partner reset), and the row passes. `top_link_quiet`
   and `top_link_light_load` measured 271 cycles of longest silence and 1.05 control words per
   single-packet message each way on `c2c0ccf`, before the early credit rule.
+- Two connection-reset rows that were known failures pass since the fixes that followed that
+  run. `top_sconn_reset_queued` failed in the design: the sender threw away the old
+  generation's ACKs without counting them as `drop_pkt`. `top_rconn_reset_eager` failed in the
+  bench: the reference model asked for an answer to each closed message, which gets none, and
+  the test's reset did not fall where old messages were both complete and still arriving.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
   so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
   return costs an extra replay.
 - The assertions of `ck_xbar` and `ck_inject_cmdq` sit in generate blocks in the middle of the
   module rather than at its end.
-- Known failures (rows marked `xfail` in `dv/top/tests.list`). Each was written from the
-  specification and fails on this design, and the cause, in the design or in the test, is not yet
-  found.
-  - `top_sconn_reset_queued`: with both ends of a connection reset while two messages wait for
-    their write responses and six commands are queued, node 0 counts no `drop_pkt`, where the
-    test expects the two ACKs of the old generation to be dropped there (Receive connection
-    reset, which sends them with the message's own generation).
-  - `top_rconn_reset_eager`: a receive connection reset in mid-run of eager traffic does not fall
-    between complete messages and messages still arriving, as the test means it to, and the
-    reference model then expects responses to seven later messages that never come.
