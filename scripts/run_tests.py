@@ -82,7 +82,7 @@ class Cores:
 
 
 # TEST LISTS
-def read_list(path, pattern):
+def read_list(path, pattern, share=True):
     tests = []
     folder = os.path.relpath(os.path.dirname(path), ROOT)
     with open(path) as handle:
@@ -96,9 +96,11 @@ def read_list(path, pattern):
             name, top, filelist = fields[:3]
             if pattern and not re.search(pattern, name):
                 continue
+            bench = (folder, top, filelist)
             # A row may end its run after limit=SECONDS; the time-out is a failure.
             limits = [int(arg[6:]) for arg in fields[3:] if re.fullmatch(r"limit=\d+", arg)]
-            tests.append(dict(name=name, bench=(folder, top, filelist), xfail="xfail" in fields[3:],
+            tests.append(dict(name=name, bench=canonical(bench) if share else bench,
+                              xfail="xfail" in fields[3:],
                               limit=limits[-1] if limits else None,
                               plusargs=[arg for arg in fields[3:]
                                         if arg != "xfail" and not re.fullmatch(r"limit=\d+", arg)]))
@@ -121,6 +123,56 @@ def bench_flags(root, bench):
         if flag in ("--threads", "-threads"):
             threads = int(flags[index + 1])
     return flags, make, threads
+
+
+def expand_filelist(path, seen=()):
+    """The arguments of a file list with every nested -f list read in place, and the lists
+    read."""
+    if path in seen:
+        sys.exit(f"{path}: file list includes itself")
+    with open(os.path.join(ROOT, path)) as handle:
+        words = shlex.split(handle.read(), comments=True)
+    expanded = []
+    lists = [path]
+    index = 0
+    while index < len(words):
+        if words[index] == "-f" and index + 1 < len(words):
+            nested, nested_lists = expand_filelist(words[index + 1], (*seen, path))
+            expanded += nested
+            lists += nested_lists
+            index += 2
+        else:
+            expanded.append(words[index])
+            index += 1
+    return expanded, lists
+
+
+CANONICAL = {}
+
+
+def canonical(bench):
+    """The bench that builds for every bench of the test lists with the same top, expanded file
+    list and build flags, so that such benches share one build. Of those, the one whose file
+    list the others include is taken, or else the first by folder and file list, whichever
+    tests are chosen."""
+    if not CANONICAL:
+        benches = {bench}
+        for path in glob.glob(os.path.join(ROOT, "dv", "*", "*.list")):
+            benches.update(test["bench"] for test in read_list(path, "", share=False))
+        groups = collections.defaultdict(list)
+        for each in sorted(benches):
+            expanded, lists = expand_filelist(each[2])
+            groups[(each[1], tuple(expanded), tuple(bench_flags(ROOT, each)[0]))].append(
+                (each, lists))
+        for members in groups.values():
+            shared = [each for each, _ in members
+                      if all(each[2] in lists for _, lists in members)]
+            for each, _ in members:
+                CANONICAL[each] = (shared or [members[0][0]])[0]
+    if bench not in CANONICAL:
+        CANONICAL.clear()
+        return canonical(bench)
+    return CANONICAL[bench]
 
 
 def bench_dir(root, bench):
