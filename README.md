@@ -392,10 +392,11 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 - Demand that arrives after a side has committed to low power still costs up to about 630 cycles,
   set by the PHY's 256-cycle entry limit.
 - Planted test faults (`dv/mutants/mutants.tsv`, deliberate test bugs applied to copies): every row
-  is killed except M06 and M21, which are proved equivalent, so no row is waived. M06 (a constant in
-  `ck_route`) is proved with `ck_vcalloc`, its only reader, for every bid and arriving header of a
-  router (`dv/mutants/esc_enter.sby`); that `ck_ibuf` stores routes unchanged is read from the RTL,
-  not proved. M21 (a reset value in the link receiver) is proved equivalent by k-induction on the
+  is killed except M21, which is proved equivalent, so no row is waived. M06 (a constant in
+  `ck_route`) is killed by `ibuf_unit_seed1`, whose bench checks the escape entry bit of every
+  bid, and has no effect at the ports of a router: that is proved with `ck_vcalloc`, its only
+  reader, for every bid and arriving header (`dv/mutants/esc_enter.sby`), and that `ck_ibuf`
+  stores routes unchanged is read from the RTL, not proved. M21 (a reset value in the link receiver) is proved equivalent by k-induction on the
   receiver (`make formal`, run by `.ci/run`); the step from the receiver to `ck_link` is argued from
   its readers, not proved. M27 is killed only through the design's own assertion in the eject unit
   bench that a connection reset is applied only on request, because no difference reaches the
