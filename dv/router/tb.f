@@ -5,3 +5,6 @@ dv/router/ck_router_tb_pkg.sv
 dv/router/ck_router_src.sv
 dv/router/ck_router_sink.sv
 dv/router/ck_router_tb.sv
++incdir+dv/formal
+dv/formal/ck_ibuf_sva_bind.sv
+dv/formal/ck_alloc_sva_bind.sv
