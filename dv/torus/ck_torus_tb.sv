@@ -23,6 +23,7 @@ module ck_torus_tb;
   int unsigned plus_of[NODES][3];
   int unsigned minus_of[NODES][3];
   logic [NODES-1:0] node_present;
+  logic [NODES-1:0] node_clk;  // stopped at nodes beyond the torus
   logic [2:0] dim_used;
 
   // SETTINGS
@@ -192,9 +193,13 @@ module ck_torus_tb;
     return neighbour(n, d, -1);
   endfunction
 
+  // A node beyond the torus and its cables get no clock, so that a small torus costs little
+  // in a build of many nodes.
   for (genvar n = 0; n < NODES; n++) begin : g_node
+    assign node_clk[n] = clk && node_present[n];
+
     ck_torus_node u_node (
-        .clk       (clk),
+        .clk       (node_clk[n]),
         .rst_n     (node_rst_n[n]),
         .node_index(n),
         .phy_tx    (phy_tx[n]),
@@ -212,7 +217,7 @@ module ck_torus_tb;
       assign b_tx = used ? phy_tx[plus_of[n][d]][2*d+1] : '0;
 
       ck_phy_bfm u_phy (
-          .clk  (clk),
+          .clk  (node_clk[n]),
           .rst_n(tb_rst_n),
           .a_tx (a_tx),
           .a_rx (rx_plus[n][d]),

@@ -1,2 +1,1 @@
--f dv/torus/tb.f
--GNODES=9
+-f dv/torus/tb_32.f
