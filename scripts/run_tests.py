@@ -226,10 +226,16 @@ def build(cores, root, bench, base=None, priority=0.0):
     shutil.rmtree(obj, ignore_errors=True)
     os.makedirs(obj)
     flags, make, _ = bench_flags(root, bench)
+    # -TOPFLAGS "..." of build.flags go to the top model alone, not to its hierarchical blocks.
+    top_only = [flag for index, flag in enumerate(flags[1:])
+                if flags[index] == "-TOPFLAGS" for flag in shlex.split(flag)]
+    flags = [flag for index, flag in enumerate(flags)
+             if flag != "-TOPFLAGS" and (index == 0 or flags[index - 1] != "-TOPFLAGS")]
     jobs = max(2, cores.count // 2)
     coverage = [] if "--hierarchical" in flags else COVERAGE
     verilate = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", " ".join(MAKE_FLAGS), *flags,
-                "--top-module", top, "-f", filelist, *coverage, "--Mdir", obj, "-o", "sim"]
+                *([] if "--hierarchical" in flags else top_only), "--top-module", top,
+                "-f", filelist, *coverage, "--Mdir", obj, "-o", "sim"]
     log = os.path.join(obj, "build.log")
     busy = 0.0
     with open(log, "w") as handle:
@@ -247,6 +253,9 @@ def build(cores, root, bench, base=None, priority=0.0):
                 begin = time.time()
                 result = subprocess.run(verilate, cwd=root, stdout=handle,
                                         stderr=subprocess.STDOUT)
+                if result.returncode == 0 and top_only:
+                    with open(os.path.join(obj, f"V{top}__hierMkArgs.f"), "a") as args:
+                        args.write("".join(f"{shlex.quote(flag)}\n" for flag in top_only))
                 for step in (["-j", "1", "hier_verilation"], ["-j", str(jobs), "hier_build"]):
                     if result.returncode != 0:
                         break
