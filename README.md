@@ -112,7 +112,9 @@ lays out one unit at a time. What is missing or missed is under Known issues.
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, OpenROAD flow scripts with
 OpenSTA, Python 3 and rumur. The torus testbench is built with C++ optimization and one Verilator
 thread (`dv/torus/build.flags`), the other testbenches without optimization, because their
-timing processes take gcc too long to optimize.
+timing processes take gcc too long to optimize. One 32-node torus build serves every torus row,
+and nodes beyond the torus of a row get no clock. The router, eject and link unit benches are
+built with the assertions of `dv/formal` bound in, and the assertion rows share those builds.
 
 ## Measured results
 
@@ -477,6 +479,29 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   two new rows that fail are marked as known failures and two that pass lost their mark; and the
   credit report of the torus bench, whose first run stopped `torus_432_load_short` by using 24 GB,
   was taken out, which returns that bench to the version the row passed on before.
+- The work of `.ci/run` was cut on `e6c1a5d` as below, without a new two-core run of the whole.
+  Each change was measured on the item it targets, in CPU seconds, because the shared machine
+  ran several other jobs and its wall-clock times were three to four times the CPU times. The
+  "before" column is the two-core run above.
+
+  | change | before | after | measured by |
+  |---|---|---|---|
+  | the 9-node torus rows run on the 32-node build, whose nodes beyond the torus of a row get no clock | 983 s for the 9-node build | no build, and the 9-node rows take about 40 % more CPU time (140 s against 101 s for three rows) | `torus_331_random`, `torus_421_tornado_load` and `torus_resets` on both builds, same output |
+  | loops of more than four turns stay loops in the torus bench's own model (`-TOPFLAGS` in `dv/torus/build.flags`) | 68 MB of C++ in that model, its largest file over 1,240 CPU s at `-O2` (stopped unfinished) | 44 MB, its largest file 782 CPU s, the whole build 1,705 CPU s with the node block from ccache | the compile of the model with and without the flag |
+  | the router, eject and link benches carry the assertions of `dv/formal`, and the assertion rows share their builds | 450, 94 and 87 s for the three assertion builds | no builds; the 31 router and assertion rows took 982 CPU s with the router's verilation, against 1,087 s on two cores before | `make test` of every router, eject and link row, all passed |
+  | M01 to M07, M11, M12, M15 and M16 run an input buffer or allocator unit test instead of a router test, so each rebuilds a unit bench and not the router bench | about 135 s a row (36 minutes for the 16 router rows), and 379 s for M13, which recompiled every router object | 469 CPU s for the eleven rows together | `mutants.py find` and `run` of each row, all killed |
+
+  The router bench's verilation alone takes 106 CPU seconds, so the five router rows left (M08,
+  M09, M10, M13 and M14, which no unit test tried kills) cost most of the planted-fault
+  time. A faster engine for `ck_swalloc_bound.prove` was not found. `abc pdr -c` was still at
+  frame 33 with 8 of 12 properties proved after over an hour on the loaded machine, as was the
+  engine it has, and `scorr` and `dc2` ahead of `pdr` showed no gain in 45 minutes. The top
+  bench was left as two builds. Its small-tracker variant differs in the configuration of every RTL unit, which is two thirds of the top bench's
+  144 MB of C++, so one build with both configurations would save about a third of a build. Its
+  test process is one 21 MB function that gcc compiles in 118 CPU seconds at `-O0`, and Verilator
+  5.052 cannot be told to keep the test tasks out of it from a configuration file. With about
+  1,000 s for the rows added since, the expected two-core time is about 117 minutes: under the
+  120-minute limit, not under 100. The 32-node rows were not run on the new torus build.
 - Top-level gaps. No top-level row shows that a timed-out receive message keeps its tracker entry
   until its write responses return (the eject unit bench does).
 - The new two-node rows for the link, power and host gaps (wake errors, partner reset with lost
