@@ -493,9 +493,10 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 
   The router bench's verilation alone takes 106 CPU seconds, so the five router rows left (M08,
   M09, M10, M13 and M14, which no unit test tried kills) cost most of the planted-fault
-  time. A faster engine for `ck_swalloc_bound.prove` was not found. `abc pdr -c` was still at
-  frame 33 with 8 of 12 properties proved after over an hour on the loaded machine, as was the
-  engine it has, and `scorr` and `dc2` ahead of `pdr` showed no gain in 45 minutes. The top
+  time. A faster engine for `ck_swalloc_bound.prove` was not shown. On the loaded machine `abc
+  pdr -c` passed in 1,600 CPU seconds, while the engine it has had used 1,566 CPU seconds
+  without finishing when it was stopped, and `scorr` and `dc2` ahead of `pdr` showed no gain in
+  45 minutes, so the engine was left as it is. The top
   bench was left as two builds. Its small-tracker variant differs in the configuration of every RTL unit, which is two thirds of the top bench's
   144 MB of C++, so one build with both configurations would save about a third of a build. Its
   test process is one 21 MB function that gcc compiles in 118 CPU seconds at `-O0`, and Verilator
