@@ -82,7 +82,7 @@ class Cores:
 
 
 # TEST LISTS
-def read_list(path, pattern):
+def read_list(path, pattern, share=True):
     tests = []
     folder = os.path.relpath(os.path.dirname(path), ROOT)
     with open(path) as handle:
@@ -96,9 +96,11 @@ def read_list(path, pattern):
             name, top, filelist = fields[:3]
             if pattern and not re.search(pattern, name):
                 continue
+            bench = (folder, top, filelist)
             # A row may end its run after limit=SECONDS; the time-out is a failure.
             limits = [int(arg[6:]) for arg in fields[3:] if re.fullmatch(r"limit=\d+", arg)]
-            tests.append(dict(name=name, bench=(folder, top, filelist), xfail="xfail" in fields[3:],
+            tests.append(dict(name=name, bench=canonical(bench) if share else bench,
+                              xfail="xfail" in fields[3:],
                               limit=limits[-1] if limits else None,
                               plusargs=[arg for arg in fields[3:]
                                         if arg != "xfail" and not re.fullmatch(r"limit=\d+", arg)]))
@@ -121,6 +123,56 @@ def bench_flags(root, bench):
         if flag in ("--threads", "-threads"):
             threads = int(flags[index + 1])
     return flags, make, threads
+
+
+def expand_filelist(path, seen=()):
+    """The arguments of a file list with every nested -f list read in place, and the lists
+    read."""
+    if path in seen:
+        sys.exit(f"{path}: file list includes itself")
+    with open(os.path.join(ROOT, path)) as handle:
+        words = shlex.split(handle.read(), comments=True)
+    expanded = []
+    lists = [path]
+    index = 0
+    while index < len(words):
+        if words[index] == "-f" and index + 1 < len(words):
+            nested, nested_lists = expand_filelist(words[index + 1], (*seen, path))
+            expanded += nested
+            lists += nested_lists
+            index += 2
+        else:
+            expanded.append(words[index])
+            index += 1
+    return expanded, lists
+
+
+CANONICAL = {}
+
+
+def canonical(bench):
+    """The bench that builds for every bench of the test lists with the same top, expanded file
+    list and build flags, so that such benches share one build. Of those, the one whose file
+    list the others include is taken, or else the first by folder and file list, whichever
+    tests are chosen."""
+    if not CANONICAL:
+        benches = {bench}
+        for path in glob.glob(os.path.join(ROOT, "dv", "*", "*.list")):
+            benches.update(test["bench"] for test in read_list(path, "", share=False))
+        groups = collections.defaultdict(list)
+        for each in sorted(benches):
+            expanded, lists = expand_filelist(each[2])
+            groups[(each[1], tuple(expanded), tuple(bench_flags(ROOT, each)[0]))].append(
+                (each, lists))
+        for members in groups.values():
+            shared = [each for each, _ in members
+                      if all(each[2] in lists for _, lists in members)]
+            for each, _ in members:
+                CANONICAL[each] = (shared or [members[0][0]])[0]
+    if bench not in CANONICAL:
+        CANONICAL.clear()
+        return canonical(bench)
+    return CANONICAL[bench]
 
 
 def bench_dir(root, bench):
@@ -174,10 +226,16 @@ def build(cores, root, bench, base=None, priority=0.0):
     shutil.rmtree(obj, ignore_errors=True)
     os.makedirs(obj)
     flags, make, _ = bench_flags(root, bench)
+    # -TOPFLAGS "..." of build.flags go to the top model alone, not to its hierarchical blocks.
+    top_only = [flag for index, flag in enumerate(flags[1:])
+                if flags[index] == "-TOPFLAGS" for flag in shlex.split(flag)]
+    flags = [flag for index, flag in enumerate(flags)
+             if flag != "-TOPFLAGS" and (index == 0 or flags[index - 1] != "-TOPFLAGS")]
     jobs = max(2, cores.count // 2)
     coverage = [] if "--hierarchical" in flags else COVERAGE
     verilate = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", " ".join(MAKE_FLAGS), *flags,
-                "--top-module", top, "-f", filelist, *coverage, "--Mdir", obj, "-o", "sim"]
+                *([] if "--hierarchical" in flags else top_only), "--top-module", top,
+                "-f", filelist, *coverage, "--Mdir", obj, "-o", "sim"]
     log = os.path.join(obj, "build.log")
     busy = 0.0
     with open(log, "w") as handle:
@@ -195,6 +253,9 @@ def build(cores, root, bench, base=None, priority=0.0):
                 begin = time.time()
                 result = subprocess.run(verilate, cwd=root, stdout=handle,
                                         stderr=subprocess.STDOUT)
+                if result.returncode == 0 and top_only:
+                    with open(os.path.join(obj, f"V{top}__hierMkArgs.f"), "a") as args:
+                        args.write("".join(f"{shlex.quote(flag)}\n" for flag in top_only))
                 for step in (["-j", "1", "hier_verilation"], ["-j", str(jobs), "hier_build"]):
                     if result.returncode != 0:
                         break
