@@ -12,13 +12,18 @@ source [file join [file dirname [info script]] units.tcl]
 # a clock gate drives every flop of its unit on one unbuffered net, with a slew of several ns, so
 # the cap cut the clock rate of gated flops by up to two thirds and made it depend on the gate's
 # drive. The clock is ideal here, so its whole network gets the ideal clock's zero slew.
-set clock_loads [get_pins -hierarchical -filter "is_clock == 1"]
-set_assigned_transition 0 $clock_loads
-set clock_drivers [get_pins -quiet -of_objects [get_nets -quiet -of_objects $clock_loads] \
-  -filter "direction == output"]
-if {[llength $clock_drivers] > 0} {
-  set_assigned_transition 0 $clock_drivers
+# Clock pins are found from the registers and the clock gates, because a hierarchical search of
+# every pin of the full netlist for the clock property crashed OpenSTA.
+set clock_gates [get_cells -hierarchical -filter "ref_name =~ ICG*"]
+set clock_loads [all_registers -clock_pins]
+foreach pin [get_pins -of_objects $clock_gates -filter "direction == input"] {
+  if {[get_property $pin is_clock]} {
+    lappend clock_loads $pin
+  }
 }
+set_assigned_transition 0 $clock_loads
+set_assigned_transition 0 [get_pins -of_objects $clock_gates -filter "direction == output"]
+set_input_transition 0 [get_ports clk]
 
 set period [sta::time_ui_sta [get_property [get_clocks clk] period]]
 set registers [all_registers -cells]
