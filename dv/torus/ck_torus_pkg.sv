@@ -8,6 +8,7 @@ package ck_torus_pkg;
   localparam longint unsigned DEST_BASE = 64'h0008_0000_0000;
   localparam longint unsigned DEST_REGION = 64'h0100_0000;  // per receive connection
   localparam longint unsigned DEST_WRAP = 64'h0080_0000;
+  localparam int unsigned PACKET_TOKENS = 9 * 100_000;  // offered-load tokens per maximum packet
 
   // REGISTERS
   localparam logic [15:0] REG_ID = 16'h000;
@@ -105,7 +106,9 @@ package ck_torus_pkg;
     int unsigned messages_per_node;
     int unsigned max_bytes = 8192;
     int unsigned eager_max = 4096;
-    int unsigned load_pct = 100;
+    int unsigned load_pct = 100;  // of injection, one maximum packet per 8 cycles
+    int unsigned offer_rate = 0;  // flits per cycle per node times 100,000
+    bit offer_limited;
     int unsigned pwr_idle = 0;  // PWR_IDLE of every node
     ck_torus_pattern_e pattern = PATTERN_UNIFORM;
     int unsigned hot_node = 0;
@@ -114,7 +117,7 @@ package ck_torus_pkg;
     int unsigned outstanding[MAX_NODES][REF_CONNS];
     int next_dest[MAX_NODES];
     int unsigned next_bytes[MAX_NODES];
-    int unsigned tokens[MAX_NODES];  // flits times 8 the node may still offer
+    int unsigned tokens[MAX_NODES];  // flits times 100,000 the node may still offer
     longint unsigned dest_next[MAX_NODES][REF_CONNS];
     int unsigned next_tag[MAX_NODES];
     int unsigned next_imm;
@@ -409,16 +412,36 @@ package ck_torus_pkg;
       return 256 * $urandom_range(max_bytes / 256, eager_max / 256 + 1);
     endfunction
 
+    // OFFERED LOAD
+    // Offered load is kept by a token bucket per node, filled by offer_rate each cycle and
+    // emptied by PACKET_TOKENS per maximum packet (256 bytes, nine flits). Control packets
+    // (RTS, CTS, ACK) are not offered, so the accepted load runs slightly above the offered.
+    // A share of injection, where 100 % is one maximum packet per 8 cycles (1.125 flits per
+    // cycle, the AXI read channel's limit), so 40 % gives 0.45 flits per cycle.
+    function void offer_injection(input int unsigned percent);
+      load_pct = percent;
+      offer_rate = percent * 1125;
+      offer_limited = percent < 100;
+    endfunction
+
+    // A share of bisection capacity, given the saturation rate in flits per cycle per node. On
+    // the 4 x 4 x 2 torus that rate is 16 x 31 / (16 x 16) = 1.9375, so 55 % offers 1.066 flits
+    // per cycle per node, and above 58.1 % the offer exceeds what one AXI read channel injects.
+    function void offer_bisection(input int unsigned percent, input real saturation);
+      offer_rate = int'(real'(percent) * saturation * 1000.0);
+      offer_limited = percent < 100;
+      load_pct = int'(real'(offer_rate) / 1125.0);
+    endfunction
+
     // Called by node n once a cycle with the number of commands its port still holds.
     function void generate_traffic(input int unsigned n, input int unsigned waiting);
       int unsigned conn;
       int unsigned cost;
       if (traffic == TRAFFIC_OFF || stopped[n] || waiting >= 2) return;
       if (traffic == TRAFFIC_RANDOM && sent[n] >= messages_per_node) return;
-      if (traffic == TRAFFIC_LOAD && load_pct < 100) begin
-        // Nine flits per 256 bytes against nine flits per eight cycles
-        tokens[n] += load_pct;
-        if (tokens[n] > 100 * 64 * 8) tokens[n] = 100 * 64 * 8;
+      if (traffic == TRAFFIC_LOAD && offer_limited) begin
+        tokens[n] += offer_rate;
+        if (tokens[n] > 64 * PACKET_TOKENS) tokens[n] = 64 * PACKET_TOKENS;
       end
       if (next_dest[n] < 0) begin
         next_dest[n] = pattern_dest(n);
@@ -433,8 +456,8 @@ package ck_torus_pkg;
       // Under load the block's queues hold a command until its window has room, so the node
       // always has a command ready, as in the throughput measurement.
       if (traffic != TRAFFIC_LOAD && outstanding[n][conn] >= window) return;
-      cost = 100 * 8 * ((next_bytes[n] + 255) / 256);
-      if (traffic == TRAFFIC_LOAD && load_pct < 100) begin
+      cost = PACKET_TOKENS * ((next_bytes[n] + 255) / 256);
+      if (traffic == TRAFFIC_LOAD && offer_limited) begin
         if (tokens[n] < cost) return;
         tokens[n] -= cost;
       end

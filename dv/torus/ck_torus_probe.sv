@@ -40,10 +40,17 @@ package ck_torus_probe_pkg;
     NODE_INJECT_CREDIT,  // packet ready, no credit at its router host input
     NODE_ADAPTIVE_HOPS,  // adaptive packets sent on adaptive VCs of the links
     NODE_ESCAPE_DROPS,   // adaptive packets sent on an escape VC
+    NODE_WRITE_BEATS,
+    NODE_EJECT_REFUSED_H0,  // router host output holds a flit the interface does not take
+    NODE_EJECT_REFUSED_H1,
     NODE_COUNTERS
   } ck_probe_node_e;
 
   localparam int unsigned PROBE_COUNT_W = 32;
+
+  // A waiting cycle blamed on joined outputs is shared between the outputs wanted, in units of
+  // 1/840 cycle, so that any split among one to eight outputs is exact.
+  localparam int unsigned JOINED_SHARE = 840;
 
   typedef logic [PROBE_COUNT_W-1:0] ck_probe_count_t;
 
@@ -52,6 +59,7 @@ package ck_torus_probe_pkg;
     logic [NUM_LINKS-1:0][7:0] held_flits;  // per input link, written and not read
     logic [NUM_LINKS-1:0][7:0] used_slots;  // per input link, packets held
     ck_probe_count_t [NUM_PORTS-1:0][IN_COUNTERS-1:0] port;
+    ck_probe_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] joined_to;  // [input][output wanted]
     ck_probe_count_t [NODE_COUNTERS-1:0] node;
   } ck_probe_t;
 endpackage
@@ -75,6 +83,8 @@ module ck_torus_probe
     input  logic             [NUM_PORTS-1:0]                   in_last,
     input  logic             [NUM_PORTS-1:0]                   in_valid,
     input  logic             [NUM_PORTS-1:0]                   read_valid,
+    input  logic             [NUM_PORTS-1:0]                   out_valid,
+    input  logic             [NUM_PORTS-1:0]                   out_ready,
     input  logic             [NUM_PORTS-1:0][NUM_VCS-1:0][OCC_W-1:0] occupancy,
     input  logic             [NUM_PORTS-1:0]                   out_enable,
     // SWITCH ALLOCATOR
@@ -190,6 +200,21 @@ module ck_torus_probe
     return IN_OTHER;
   endfunction
 
+  // Joined outputs that the waiting packets of an input want. An input stopped by its own hold
+  // counts at the output it holds.
+  function automatic logic [NUM_PORTS-1:0] joined_wanted(input int unsigned p);
+    logic [NUM_PORTS-1:0] targets;
+    targets = '0;
+    for (int vc = 0; vc < NUM_VCS; vc++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (req[p][vc][slot].valid) targets[req[p][vc][slot].out_port] = 1'b1;
+      end
+    end
+    targets &= out_joined;
+    if (targets == '0) targets[hold[p].out_port] = 1'b1;
+    return targets;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe <= '0;
@@ -221,7 +246,19 @@ module ck_torus_probe
           next.port[p][IN_WAITING] += 1;
           if (grant[p].valid) next.port[p][IN_GRANTED] += 1;
           else if (in_busy[p] && !in_last[p]) sending[p] <= 1'b1;
-          else next.port[p][input_cause(p)] += 1;
+          else begin
+            cause = input_cause(p);
+            next.port[p][cause] += 1;
+            if (cause == IN_JOINED) begin
+              logic [NUM_PORTS-1:0] wanted_out;
+              int unsigned share;
+              wanted_out = joined_wanted(p);
+              share = JOINED_SHARE / $countones(wanted_out);
+              for (int o = 0; o < NUM_PORTS; o++) begin
+                if (wanted_out[o]) next.joined_to[p][o] += share;
+              end
+            end
+          end
         end
         if (p < NUM_LINKS) begin
           logic [7:0] slots;
@@ -243,6 +280,9 @@ module ck_torus_probe
       next.node[NODE_CYCLES] += 1;
       next.node[NODE_INJECT_FLITS] += 32'(in_valid[PORT_H0]) + 32'(in_valid[PORT_H1]);
       if (axi_rsp.r_valid && axi_req.r_ready) next.node[NODE_READ_BEATS] += 1;
+      if (axi_req.w_valid && axi_rsp.w_ready) next.node[NODE_WRITE_BEATS] += 1;
+      if (out_valid[PORT_H0] && !out_ready[PORT_H0]) next.node[NODE_EJECT_REFUSED_H0] += 1;
+      if (out_valid[PORT_H1] && !out_ready[PORT_H1]) next.node[NODE_EJECT_REFUSED_H1] += 1;
       if (reads_out == 0) next.node[NODE_READS_NONE] += 1;
       if (reads_out >= MAX_READS) next.node[NODE_READS_FULL] += 1;
       reads_out <= reads_out + 32'(axi_req.ar_valid && axi_rsp.ar_ready)
@@ -286,6 +326,8 @@ bind ck_icn ck_torus_probe #(
     .in_last       (u_router.in_last),
     .in_valid      (u_router.in_valid),
     .read_valid    (u_router.read_valid),
+    .out_valid     (out_valid),
+    .out_ready     (out_ready),
     .occupancy     (u_router.in_occupancy),
     .out_enable    (u_router.out_enable),
     .out_joined    (u_router.u_swalloc.out_joined),

@@ -10,8 +10,9 @@ function automatic void configure();
   if ($value$plusargs("max_bytes=%d", value)) env_h.max_bytes = value;
   if ($value$plusargs("eager_max=%d", value)) env_h.eager_max = value;
   if (!$value$plusargs("messages=%d", env_h.messages_per_node)) env_h.messages_per_node = 20;
-  if ($value$plusargs("load_pct=%d", value)) env_h.load_pct = value;
-  else if (test == "power") env_h.load_pct = 40;
+  if ($value$plusargs("offered_pct=%d", value)) env_h.offer_bisection(value, saturation_rate());
+  else if ($value$plusargs("load_pct=%d", value)) env_h.offer_injection(value);
+  else if (test == "power") env_h.offer_injection(40);
   if ($value$plusargs("pwr_idle=%d", value)) env_h.pwr_idle = value;
   else if (test == "power") env_h.pwr_idle = 256;
   configure_pattern();
@@ -308,6 +309,45 @@ function automatic void breakdown_report(input ck_torus_sample_t first,
              sum[NODE_ADAPTIVE_HOPS] + sum[NODE_ESCAPE_DROPS] == 0.0 ? 0.0 :
              100.0 * sum[NODE_ESCAPE_DROPS] / (sum[NODE_ADAPTIVE_HOPS] + sum[NODE_ESCAPE_DROPS]));
   end
+
+  // Host ends per node
+  $display("host ends per node, %% of cycles: AXI read beat, AXI write beat, H0 output holds a flit not taken, H1 the same");
+  begin
+    real sum[4];
+    int unsigned index[4];
+    index = '{NODE_READ_BEATS, NODE_WRITE_BEATS, NODE_EJECT_REFUSED_H0, NODE_EJECT_REFUSED_H1};
+    sum = '{0.0, 0.0, 0.0, 0.0};
+    for (int n = 0; n < N; n++) begin
+      real value[4];
+      for (int k = 0; k < 4; k++) begin
+        value[k] = 100.0 * probe_delta(first, last, n, -1, index[k]) / cycles;
+        sum[k] += value[k];
+      end
+      $display("  node %2d: %6.1f %6.1f %6.1f %6.1f", n, value[0], value[1], value[2], value[3]);
+    end
+    $display("  mean   : %6.1f %6.1f %6.1f %6.1f", sum[0] / N, sum[1] / N, sum[2] / N, sum[3] / N);
+  end
+
+  // Output joined elsewhere, by the output wanted
+  $display("output joined elsewhere by the output wanted, %% of cycles, mean over nodes");
+  $display("  port      X+     X-     Y+     Y-     Z+     Z-     H0     H1    all");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    real value[NUM_PORTS];
+    real all;
+    string line;
+    if (p < NUM_LINKS && !links_used[p]) continue;
+    all = 0.0;
+    line = "";
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      value[o] = 0.0;
+      for (int n = 0; n < N; n++)
+        value[o] += real'(32'(last.probe[n].joined_to[p][o] - first.probe[n].joined_to[p][o]));
+      value[o] = 100.0 * value[o] / real'(JOINED_SHARE) / real'(N) / cycles;
+      all += value[o];
+      line = {line, $sformatf(" %6.1f", value[o])};
+    end
+    $display("  %-4s%s %6.1f", names[p], line, all);
+  end
 endfunction
 
 real accepted_rate;  // flits per cycle per node of the last window
@@ -343,8 +383,12 @@ task automatic test_load();
   string verdict;
   if (!$value$plusargs("baseline=%d", baseline_cycles)) baseline_cycles = window_cycles / 2;
   env_h.traffic = TRAFFIC_LOAD;
-  $display("offered load %0d %% of injection, bisection %0d channels each way, saturation %0.3f flits per cycle per node",
-           env_h.load_pct, bisection_channels(), saturation_rate());
+  $display("offered load %s, bisection %0d channels each way, saturation %0.3f flits per cycle per node",
+           !env_h.offer_limited ? "full" :
+               $sformatf("%0.3f flits per cycle per node, %0.1f %% of bisection capacity",
+                         real'(env_h.offer_rate) / 100_000.0,
+                         real'(env_h.offer_rate) / 1000.0 / saturation_rate()),
+           bisection_channels(), saturation_rate());
   repeat (warmup) @(posedge clk);
   if (error_one_in == 0 && env_h.pattern != PATTERN_UNIFORM) begin
     // The target holds for uniform random traffic only
