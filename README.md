@@ -85,7 +85,7 @@ lays out one unit at a time. What is missing or missed is under Known issues.
 | folder | contents |
 |---|---|
 | `rtl/` | the design, `rtl/ck_icn.f` lists it in compile order; `rtl/lint_waivers.vlt` holds every lint waiver with its reason |
-| `dv/` | testbenches: `dv/router`, `dv/link`, `dv/top` (two nodes), `dv/torus` (any torus up to 4 x 4 x 2, uniform and adversarial traffic) and unit benches; bus-functional models and the reference model in `dv/common`; cover points in `dv/cover`; proof harnesses in `dv/formal`; gate-level benches and SRAM models in `dv/gate`; rumur models in `dv/model`; the planted-fault table in `dv/mutants` |
+| `dv/` | testbenches: `dv/router`, `dv/link`, `dv/top` (two nodes), `dv/torus` (any torus up to 4 x 4 x 2, uniform and adversarial traffic, and the same torus of routers and links alone) and unit benches; bus-functional models and the reference model in `dv/common`; cover points in `dv/cover`; proof harnesses in `dv/formal`; gate-level benches and SRAM models in `dv/gate`; rumur models in `dv/model`; the planted-fault table in `dv/mutants` |
 | `doc/` | `interface.rst` (ports, formats, protocol, registers), `registers.rst`, `design_review.rst`, `test_plan.rst` (cover points), `flow.rst` (synthesis, layout, gate-level and power flow) |
 | `sw/` | `ck_icn_regs.h`, the register header for software |
 | `syn/` | Yosys elaboration script, flow configurations for synthesis and layout, constraints, timing, layout report and power scripts, macro declarations |
@@ -101,7 +101,7 @@ lays out one unit at a time. What is missing or missed is under Known issues.
 | `make coverage` | runs the suite on the coverage builds of `make test`, merges the data with `verilator_coverage` and fails below 90 % of the RTL's lines or branches or on a cover point of `doc/test_plan.rst` not hit; `MERGE_ONLY=1` checks the data of the last run |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (see Formal proofs) and the equivalence proofs of planted faults M06 and M21 |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test; `scripts/mutants.py locate` follows rows whose lines moved or whose files were split, `find` runs one row against several tests, and `apply` writes a copy with one row applied |
-| `make torus` | the 200,000-cycle 4 x 4 x 2 runs of `dv/torus/long.list` (outside CI) |
+| `make torus` | the 4 x 4 x 2 runs of `dv/torus/long.list`: 200,000-cycle runs, adversarial patterns, the offered-load sweep and the bench of routers and links alone (outside CI; `TESTS=regex` picks rows) |
 | `make synth` | OpenROAD flow synthesis of the full-size design on ASAP7 with its SRAM macros, then OpenSTA at the slow corner (outside CI) |
 | `make pnr UNIT=name` | OpenROAD flow layout of one unit at full size on ASAP7 at both corners, then a check of its reports (outside CI, see `doc/flow.rst` for the units) |
 | `make gate` | `gate-test` (the two-node top-level test once per laid-out unit, with that unit's netlist and the project's SRAM models) and `gate-reset` (the whole block's netlist leaving reset from unknown state in Icarus), outside CI |
@@ -131,6 +131,9 @@ timing processes take gcc too long to optimize.
 | longest silence of an idle link with `PWR_IDLE` at zero, 6,000 cycles | under the 1,024-cycle loss-of-sync limit | 271 cycles, no retrain | `link_idle_keepalive`, `top_link_quiet` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
 | 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 48.0 % over 190,000 cycles, no loss, duplication or deadlock; over 17,000 cycles 48.0 %, ordered-only 31.4 % (all on `c2c0ccf`, before the early credit rule); with early credits over 17,000 cycles 47.2, 49.1 and 48.3 % at seeds 12, 112 and 212 (48.0, 46.6 and 47.1 % without), ordered-only 31.9 % (on `c4e12bd`, which is `c2c0ccf` with the early credit rule alone) | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
+| 4 x 4 x 2 torus, accepted against offered load, adaptive mode, 17,000 cycles, seeds 12, 112 and 212 | none set | accepted 30.4 to 30.5 % with 30 % offered, 38.7 to 39.2 % with 40 %, 41.3 to 42.3 % with 45 %, 42.5 to 43.4 % with 50 %, 43.3 to 44.9 % with 55 %, 45.2 to 45.6 % with 60 % and 47.2 to 49.1 % at full load, never above the full-load figure (on the RTL of `e6c1a5d`) | `torus_432_offered_<load>_<seed>` in `dv/torus/long.list` |
+| 4 x 4 x 2 torus at full offered load, host ends, mean over nodes | none set | AXI read beats in 80.1, 83.6 and 82.1 % of cycles, write beats in 80.1, 83.3 and 81.8 %, each host output holding a flit the interface does not take in 16.8 to 19.0 % of cycles (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `torus_432_offered_100_<seed>` |
+| 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 66.1, 67.1 and 66.4 % of bisection capacity at full offered load, 55.0 % at all three seeds with 55 % offered; no loss, duplication, reordering or illegal route (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 2.0 %: 48.1 % without and 47.2 % with errors (100,000-cycle windows, same seed, 85 words with injected errors, 2,322 words replayed) | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +410.8 ps (700,630 cells, 150,820 um2) on `a5e1f08`, before the switch allocator, link and network interface changes that land with it | `make synth` |
@@ -277,6 +280,8 @@ derivation is conservative. The full-size bound is checked in simulation only, b
 - The 4 x 4 x 2 torus accepts 48.0 % of bisection capacity at full offered load against the target
   of 55 % (`make torus`, 190,000 cycles, on `c2c0ccf`, before the early credit rule). One AXI read and one write beat per cycle
   per node cap this message mix at 58.9 %, and the nodes read in only 81.6 % of cycles. The
+  routers and links alone carry well over 55 %, so the points are lost at the host ends (see
+  "Network against host ends" below). The
   stall probes (`+breakdown`, set in `torus_432_load_short` and `make torus`) split the cycles
   in which a head packet waits at a router input as below, in % of cycles and as the mean over
   the 32 nodes of that run. An input that is sending is joined to an output and reads a flit,
@@ -293,6 +298,49 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   | H0 | 55.6 | 5.7 | 19.9 | 0.0 | 18.2 | 0.6 | 8.5 | 0.3 | 0.1 | 0.0 | 2.2 |
   | H1 | 58.3 | 5.7 | 20.6 | 0.0 | 20.0 | 0.7 | 8.4 | 0.3 | 0.1 | 0.0 | 2.5 |
 
+  - Network against host ends. These figures were measured on the RTL of `e6c1a5d` at seeds 12,
+    112 and 212, with every torus run below 130 MB (`/usr/bin/time -v`).
+    - The routers and links alone (`ck_net_tb`, one `ck_router`, six `ck_link` and `ck_pwr` per
+      node) carry 66.1, 67.1 and 66.4 % of bisection capacity (`net_432_load_<seed>`). Their host
+      inputs are fed with maximum packets by the interface's rules, 26 % ordered on D0 at the
+      pair's host port and the rest adaptive DATA on A0 and A1 in turn, both inputs always
+      offered a packet, to uniform random destinations. Their host outputs are taken at line
+      rate. With 55 % offered they accept 55.0 % at every seed (`net_432_offered_55_<seed>`).
+      No packet was lost, duplicated or reordered, and every header left each router on an
+      output and VC that the reference model allows. Adaptive hops dropped to escape 9 to 10 %.
+    - The full node accepts, against the offered load (offered load counts payload packets
+      only, so RTS, CTS and ACK packets come on top), in % of bisection capacity:
+
+      | offered | seed 12 | seed 112 | seed 212 |
+      |---|---|---|---|
+      | 30 % | 30.5 % | 30.4 % | 30.4 % |
+      | 40 % | 38.7 % | 39.2 % | 39.2 % |
+      | 45 % | 42.3 % | 41.7 % | 41.3 % |
+      | 50 % | 43.4 % | 43.4 % | 42.5 % |
+      | 55 % | 43.3 % | 44.3 % | 44.9 % |
+      | 60 % | 45.2 % | 45.6 % | 45.5 % |
+      | full (100 %) | 47.2 % | 49.1 % | 48.3 % |
+
+      The RTS, CTS and ACK packets add about 1.5 % to what is offered, so the node carries
+      the whole offer at 30 % and falls behind it from 40 % on. Between 45 and 55 % offered it
+      accepts 41 to 45 %, less than the 47 to 49 % at full load, so accepted never peaks above
+      the full-load figure and nothing degrades past saturation. The node carries more only
+      with a deep backlog. With 45 to 55 % offered its command port is empty in 97 to 99 % of
+      cycles and it holds 12 to 27 messages per node without a send completion, at full load 76
+      with the port stalled in 99 % of cycles. With 60 % offered, more than one AXI read channel
+      injects (58.1 %), it accepts 45.2 to 45.6 %.
+    - At full load (`torus_432_offered_100_<seed>`, `+breakdown`), the mean node has an AXI read
+      beat in 80.1, 83.6 and 82.1 % of cycles and a write beat in 80.1, 83.3 and 81.8 %,
+      against about 93 % that 55 % needs. Each host output of the router holds a flit that
+      `ck_eject` does not take in 16.8 to 19.0 % of cycles. A link input waits on an output
+      joined elsewhere in 16.5 to 18.1 % of cycles, of which 11.7 to 13.2 points are for H0 or
+      H1 and 4.8 to 4.9 for another link, so ejection backs up into the network. The host inputs
+      wait on a joined output in 7.8 to 8.3 % of cycles, nearly all for X and Y links.
+    - So the 7 points are lost at the host ends, not in the routers. The network bench takes
+      both host outputs at line rate, up to two flits per cycle, where the interface writes
+      through one AXI channel, so it does not tell how much of the ejection loss that single
+      channel costs by itself and how much its implementation. The bench runs outside CI in
+      `make torus`, because its own build took 16 minutes on a loaded machine.
   - The hold rule, lost allocations, held outputs and clock gating together cost under 2 % of
     cycles at every input. The largest loss is a head whose output is joined to another input
     while no other VC of its input can bid for a free output (14 to 20 % of cycles on the link
@@ -330,8 +378,8 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     | send side: one packet queue per host port and one for DATA, a staging block per packet | 46.9 % | | heads without an output VC at the router's host inputs 19 to 31 % of cycles; ordered row 32.7 % |
 
     The interface change removed the blocking between host ports but moved the wait into the
-    router's host inputs, which then wait on dateline and adaptive credits downstream. The loss
-    therefore lies in the network. Each input buffer is credited in 21 slots of one maximum
+    router's host inputs, which then wait on dateline and adaptive credits downstream. We took
+    this to place the loss in the network, which the network bench above has since contradicted. Each input buffer is credited in 21 slots of one maximum
     packet each, whatever the packet's length, with one slot reserved per VC and two per escape
     VC, so 8 VCs share a pool of 9 slots. A pool counted in flits is not a candidate, because
     the requirements give the output units per-VC packet credits. The lower
@@ -357,7 +405,8 @@ derivation is conservative. The full-size bound is checked in simulation only, b
     A credit loop shorter by 38 cycles gives at most 1.6 points, about the spread between
     seeds, and the target is 7 points away, so the first candidate is allocation, not the
     credit loop. One seed is weak evidence, and the other seeds and the double-size buffer
-    still have to confirm it.
+    still have to confirm it. The network bench above has since shown that the routers and links
+    alone carry more than the target, which points away from both.
   - Two mechanisms are written and not yet measured, so neither lands. By the first, where both
     adaptive VCs of the chosen port have a credit, the VC allocator takes the one whose last
     granted packet goes on to the same output at the next router, which needs a per-dimension
