@@ -55,8 +55,19 @@ proc rtl_name {cell} {
 
 # Simulation name of a register bit of a flattened array, or the name itself.
 proc sim_name {rtl} {
-  global signal shape
-  if {[info exists signal($rtl)] || ![regexp {^(.*)\[([0-9]+)\]$} $rtl -> base flat]} {
+  global signal shape merged_words
+  # Yosys's memory mapping may merge the entries of an array written in parallel into a few wide
+  # words, here taken as consecutive entries per word with the lowest in the low bits.
+  if {[regexp {^(.*)\[([0-9]+)\]\[([0-9]+)\]$} $rtl -> base word flat]
+      && [info exists shape($base)] && [info exists merged_words($base)]} {
+    lassign $shape($base) entries width
+    set entry [expr {$word * $entries / $merged_words($base) + $flat / $width}]
+    return "$base\[$entry\]\[[expr {$flat % $width}]\]"
+  }
+  if {[info exists signal($rtl)]} {
+    return $rtl
+  }
+  if {![regexp {^(.*)\[([0-9]+)\]$} $rtl -> base flat]} {
     return $rtl
   }
   if {![info exists shape($base)]} {
@@ -257,6 +268,17 @@ foreach {name file} $env(ACTIVITY) {
       }
       lassign $shape($base) entries width
       set shape($base) [list [expr {max($entries, $index + 1)}] [expr {max($width, $bit + 1)}]]
+    }
+  }
+
+  # Arrays whose netlist bit index runs past the simulation's entry width
+  array unset merged_words
+  foreach cell $registers {
+    if {[regexp {^(.*)\[([0-9]+)\]\[([0-9]+)\]$} [rtl_name $cell] -> base word flat]
+        && [info exists shape($base)] && $flat >= [lindex $shape($base) 1]} {
+      if {![info exists merged_words($base)] || $merged_words($base) <= $word} {
+        set merged_words($base) [expr {$word + 1}]
+      }
     }
   }
 
