@@ -139,9 +139,9 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 2.0 %: 48.1 % without and 47.2 % with errors (100,000-cycle windows, same seed, 85 words with injected errors, 2,322 words replayed) | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +410.8 ps (700,630 cells, 150,820 um2) on `a5e1f08`, before the switch allocator, link and network interface changes that land with it | `make synth` |
-| idle power over power under load | at most 10 % | 23.5 % (27.58 mW load, 6.48 mW idle), on the design of `a5e1f08` | `make power` |
-| idle power of the standard cells alone over power under load | none set | 11.8 % (3.26 mW), same run | `make power` |
-| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 12.3 % (3.39 mW), same run | `make power` |
+| idle power over power under load | at most 10 % | 14.2 % (38.18 mW load, 5.41 mW idle), on the design of `e6c1a5d` | `make power` |
+| idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
+| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.31 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 97.9 % of lines (2,850 of 2,911), 97.8 % of branches (1,023 of 1,046), 253 runs, on `f9988f9` | `make coverage` |
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
@@ -245,40 +245,43 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   112 and 212, against 48.0, 46.6 and 47.1 % on `c2c0ccf` without them. The gain is within the
   spread between seeds, and the 55 % target stays missed. The register on `in_free_valid` inside
   `ck_ibuf` is not needed by the clock but stays, because the router's port timing specifies it.
-- Idle power is 23.5 % of loaded power against the 10 % target (`make power` on the design of
-  `a5e1f08`, 27.58 mW at load, 6.48 mW idle). 96.9 % of flops are gated at idle and 99.7 % of
-  registers are annotated with simulated activity. Idle power is nearly all leakage. The 25 fake
-  SRAM macros leak 3.22 mW whatever their state, 11.7 % of load power on their own, so the target
-  cannot be met in OpenSTA's model with this number of macros. The largest idle contributors are
-  the 16 input buffer macros (2.06 mW), the output units' FIFO registers (0.79 mW), the 6 replay
-  macros (0.77 mW), the 2 staging macros of `ck_inject` (0.26 mW) and the input buffers' logic
-  (0.24 mW). The router event register of `ck_csr` (24 flops) still runs on the free clock,
-  because the router's events arrive too late in the cycle to form a gate enable.
-  - The load figure rose from 20.30 mW (the run with the x1 clock gate cell) to 27.58 mW because
-    OpenSTA caps a pin's toggle rate at one per slew. An x1 gate driving a unit's unbuffered
-    flops has a slew of several ns, and its flops were counted at as little as a third of the
-    clock rate (Power, Clock network, in the flow notes, measured on a test netlist). The
-    per-unit split of the rise was not measured. `syn/power.tcl` now gives the ideal clock
-    network zero slew, which has not yet run on the whole netlist: the synthesis of `c2c0ccf`
-    was still in technology mapping after two hours on the shared machine.
-  - OpenSTA finds the clock running at idle at 23.8 % of the output units' flops, while in the
-    simulation every output unit's clock gate is closed over the idle window. The cause is not
-    confirmed on the netlist. OpenSTA derives a gate's rate from the propagated probability of
-    its enable, so an enable input without simulated activity opens the gate in its model.
-    `syn/power.tcl` now annotates every gate output with the simulated gated clock and lists
-    the gates where the two differ, which has not yet run on the whole netlist.
-  - 256 registers keep OpenSTA's default activity. Yosys's FSM pass re-encodes
-    `u_eject.u_msg.u_release.r1_kind_q` as six one-hot bits, of which three take the activity
-    of the simulation's three-bit code by name and three have none. It needs an `fsm_encoding`
-    of `none`, as the link's power state has. `u_inject.u_msg.entry_mark` is kept as a Yosys
-    memory until its mapping to flops. The idle simulation of `c2c0ccf` has all 256 bits as
-    `entry_mark[entry][bit]`, and Yosys's memory mapping names a small test array's flops the
-    same way, so why they did not match is not known without the netlist. Their own power is
-    0.01 mW, but the 0.22 mW of the send side's credit logic at idle may come from the logic
-    they drive.
-- Each SRAM macro is clocked through one gate from the free clock since `b75dd2b`. No layout,
-  gate-level run or `make power` has been run on that design, and a `ck_ibuf` netlist made before
-  it lacks the new `free_clk` and `clk_on` ports, so `make gate-test` needs it synthesized again.
+- Idle power is 14.2 % of loaded power against the 10 % target (`make power` on the netlist of
+  `make synth` of `e6c1a5d`, the design before the partner-reset status and `drop_pkt` fixes
+  of this landing: 38.18 mW at load, 5.41 mW idle). 99.9 % of flops are gated at idle and
+  89,706 of 89,712 registers carry simulated activity. Idle power is nearly all leakage. The 25
+  fake SRAM macros leak 3.22 mW whatever their state, 8.4 % of load power on their own, so the
+  target cannot be met in OpenSTA's model with this number of macros. The standard cells alone
+  take 2.19 mW at idle (5.7 % of load), and without the leakage of the 24 macros asleep over
+  the whole idle window idle is 2.31 mW (6.1 %). The largest idle contributors are the 16 input
+  buffer macros (2.06 mW), the 6 replay macros (0.77 mW), the 2 staging macros of `ck_inject`
+  (0.26 mW), the logic of the send side's credit counters (0.25 mW, of which 0.004 mW is
+  leakage, so OpenSTA finds it switching at idle; why was not traced) and the input buffers'
+  logic (0.23 mW, mostly leakage).
+  - The load figure rose from 27.58 mW on `a5e1f08` to 38.18 mW because `syn/power.tcl` now
+    gives the whole clock network zero slew. Before, OpenSTA capped each clock pin's toggle rate
+    at one per slew, and an unbuffered clock gate output with a slew of several ns counted its
+    flops at a third of the clock rate or less. The sequential group at load is 16.92 mW, of
+    which `ck_inject` takes 6.76 mW and the link units 2.37 mW. The ratio fell from 23.5 % to
+    14.2 % mostly for that reason, so the two figures should not be read as a design change.
+  - The output units' clocks now read as gated at idle (100 % of their flops), where the run of
+    `a5e1f08` found them running at 23.8 %. Each clock gate output takes the rate of the
+    simulated gated clock, because OpenSTA's rate from the enable treats the enable's terms as
+    independent. At idle it differs from the simulation on three gates (the two host output
+    units' and the power event counter's), where OpenSTA would open the gate that the
+    simulation keeps closed. Two open host output gates of eight output units are likely the
+    23.8 % of the earlier run. The 25 macro clock gates have no simulated gated clock of their
+    own and keep OpenSTA's rate, which only drives macro clock pins.
+  - Six flops of `ck_inject_msg` without names in the netlist keep OpenSTA's default activity
+    (0.00 mW at idle). `entry_mark` is mapped by Yosys into two wide words, and the script maps
+    their bits back to entries on the assumption that consecutive entries share a word with
+    the lowest in the low bits. `u_eject.u_msg.u_release.r1_kind_q` is annotated since its FSM
+    encoding is kept.
+  - The router event register of `ck_csr` (24 flops) still runs on the free clock, because the
+    router's events arrive too late in the cycle to form a gate enable.
+- Each SRAM macro is clocked through one gate from the free clock since `b75dd2b`. `make power`
+  and `make synth` ran on that design (above), but no layout or gate-level run did, and a
+  `ck_ibuf` netlist made before it lacks the new `free_clk` and `clk_on` ports, so `make
+  gate-test` needs it synthesized again.
 - The 4 x 4 x 2 torus accepts 48.0 % of bisection capacity at full offered load against the target
   of 55 % (`make torus`, 190,000 cycles, on `c2c0ccf`, before the early credit rule). One AXI read and one write beat per cycle
   per node cap this message mix at 58.9 %, and the nodes read in only 81.6 % of cycles. The
