@@ -171,7 +171,7 @@ other units and the PHY inputs are timed from the clock pin of one of the unit's
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | result |
 |---|---|---|---|---|---|---|
-| `ck_pwr` | 1,704 | 213 | 45 % | +579 / +980 | +16 / +2.6 | routed, no DRC violation, report passes (earlier design) |
+| `ck_pwr` | 1,769 | 219 | 44 % | +459 / +922 | +7.5 / +2.6 | routed, no DRC violation, report passes (`c5dd21a`, whose `ck_pwr` lands) |
 | `ck_obuf` | 9,905 | 1,315 | 46 % | +386 / +1,082 | +11 / +2.9 | routed, no DRC violation, report passes (earlier design) |
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
 | `ck_link` | 15,204 | 3,834 | 27 % | +738 / +1,034 | +4.2 / +1.0 | routed, no DRC violation, report passes (`CORE_UTIL=25 PLACE_DENS=0.45`, x1 clock gate cell) |
@@ -572,6 +572,10 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   generation's ACKs without counting them as `drop_pkt`. `top_rconn_reset_eager` failed in the
   bench: the reference model asked for an answer to each closed message, which gets none, and
   the test's reset did not fall where old messages were both complete and still arriving.
+- `ck_eject` raises `drop_pkt` once a cycle and keeps up to 11 more drops pending (asserted in
+  simulation). Dropped requests, dropped responses and answers that match no message at the
+  sender can arrive in the same cycle, so more than one drop a cycle sustained over about a
+  dozen cycles would lose counts. No test drives such a run.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training,
   so the words resent behind it draw a NAK and a second replay. Nothing is lost, but such a
   return costs an extra replay.
