@@ -183,7 +183,7 @@ The commands, the design each run was on and the run times were:
 unit        command                                                              design       run time
 ==========  ===================================================================  ===========  =============
 ck_obuf     ``make pnr UNIT=ck_obuf NUM_CORES=2``                                earlier      68 min
-ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                 earlier
+ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                 ``c5dd21a``  23 min
 ck_xbar     ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``                   ``58b7a99``
 ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``e4ae9ea``  184 min
             ``HOLD_MARGIN_GRT=25 CTS_SNAPSHOTS=1``
