@@ -481,8 +481,16 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   the switch allocator to the input buffers, the output units' credit counters and `ck_router`'s
   counters, and `make synth` gave them +419 ps before placement on the earlier design. A
   register on `take` alone would not help, because `grant` carries the same arbitration. The
-  remaining fix is to choose each input's VC a cycle ahead, with a same-cycle path only for a
-  head that arrives at an idle input, so that the zero-load latency stays at 4 cycles.
+  fix tried next chose each input's VC a cycle ahead, with a registered pick that an input
+  with nothing to pick takes from the header written in the same cycle. It did not land. On the
+  unit's synthesis netlist it gained only 31 ps on `req` to `grant` (+127 to +158 ps) and 11 ps
+  on `req` to `take`, because about 1,170 ps of logic remains on the path: whether each VC
+  may bid (the open-output lookup and the second-packet rule), the choice among the input's
+  old, round-robin and soon bids, and the output's age arbiter. It cost 1.4 to 4.0 points of
+  `router_throughput` (lowest output 85.8 to 88.5 % over the eight seeds), one cycle of
+  `top_latency` (11), and the starvation bound proof did not finish in 75 minutes. The next
+  step is to register the choice between a VC's head and second packet together with the VC,
+  so that the per-VC bid test leaves the grant path.
   `ck_csr_reduced` did not finish detailed routing, and `ck_eject` and `ck_inject` stay above
   36,000 cells at their smallest configurations (their fixed beat FIFOs, packet cutter and
   tracker of 64, the smallest that maps to a macro), which this machine cannot route beside other
