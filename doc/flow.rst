@@ -281,23 +281,23 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
   synthesis netlist (29,325 cells, 465 s build, 8 s run).
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
-The whole block after synthesis (``make synth``) has the following cells per unit, with macros
-counted as cells and included in the area:
+The whole block after synthesis (``make synth``, on the RTL of this release) has the following
+cells per unit, with macros counted as cells and included in the area:
 
 ==========  =========  =======  ==========
 unit        instances  cells    area um2
 ==========  =========  =======  ==========
-ck_inject           1  159,559    24,061.3
-ck_ibuf             8  122,694    59,528.1
-ck_eject            1  104,291    16,913.1
-ck_vcalloc          1   78,066     8,268.6
-ck_link             6   73,877    21,156.1
-ck_obuf             8   63,647     8,961.7
-ck_csr              1   50,920     6,686.5
-ck_swalloc          1   27,059     2,878.3
-ck_xbar             1   13,258     1,514.6
-others                   7,363       873.5
-total                  700,734   150,841.7
+ck_inject           1  158,895    24,013.0
+ck_ibuf             8  122,520    59,511.3
+ck_eject            1  109,329    17,470.1
+ck_vcalloc          1   78,166     8,325.0
+ck_link             6   74,326    21,133.3
+ck_obuf             8   62,283     8,918.8
+ck_csr              1   50,235     6,595.4
+ck_swalloc          1   29,114     3,125.8
+ck_xbar             1   13,389     1,506.8
+others                   7,141       843.6
+total                  705,398   151,443.2
 ==========  =========  =======  ==========
 
 Reduced sizes

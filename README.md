@@ -138,7 +138,7 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 66.1, 67.1 and 66.4 % of bisection capacity at full offered load, 55.0 % at all three seeds with 55 % offered; no loss, duplication, reordering or illegal route (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 2.0 %: 48.1 % without and 47.2 % with errors (100,000-cycle windows, same seed, 85 words with injected errors, 2,322 words replayed) | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +410.8 ps (700,630 cells, 150,820 um2) on `a5e1f08`, before the switch allocator, link and network interface changes that land with it | `make synth` |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +329.4 ps (705,398 cells, 151,443 um2), on the RTL that lands | `make synth` |
 | idle power over power under load | at most 10 % | 14.2 % (38.18 mW load, 5.41 mW idle), on the design of `e6c1a5d` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.31 mW), same run | `make power` |
@@ -146,23 +146,23 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
-Cells, area and worst setup slack per unit, from `make synth` of `a5e1f08`:
+Cells, area and worst setup slack per unit, from `make synth` of the RTL that lands:
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
-| `ck_inject` | 157,867 | 23,863 | +414 | 0 |
-| `ck_ibuf` (8) | 123,145 | 59,562 | +795 | 0 |
-| `ck_eject` | 106,740 | 17,074 | +654 | 0 |
-| `ck_vcalloc` | 78,488 | 8,341 | +471 | 0 |
-| `ck_link` (6) | 74,387 | 21,205 | +1,591 | 0 |
-| `ck_obuf` (8) | 61,801 | 8,866 | +593 | 0 |
-| `ck_csr` | 50,965 | 6,692 | +822 | 0 |
-| `ck_swalloc` | 26,482 | 2,813 | +911 | 0 |
-| `ck_xbar` | 13,258 | 1,515 | +1,261 (path through it) | 0 |
-| `ck_router` wiring and clock gates | 4,414 | 543 | +419 | 0 |
-| `ck_pwr` | 1,533 | 205 | +1,723 | 0 |
-| `ck_icn` wiring, reset synchronizer | 1,550 | 141 | +411 | 0 |
-| total | 700,630 | 150,820 | +411 | |
+| `ck_inject` | 158,895 | 24,013 | +344 | 0 |
+| `ck_ibuf` (8) | 122,520 | 59,511 | +931 | 0 |
+| `ck_eject` | 109,329 | 17,470 | +991 | 0 |
+| `ck_vcalloc` | 78,166 | 8,325 | +521 | 0 |
+| `ck_link` (6) | 74,326 | 21,133 | +1,559 | 0 |
+| `ck_obuf` (8) | 62,283 | 8,919 | +672 | 0 |
+| `ck_csr` | 50,235 | 6,595 | +1,043 | 0 |
+| `ck_swalloc` | 29,114 | 3,126 | +995 | 0 |
+| `ck_xbar` | 13,389 | 1,507 | +1,217 (path through it) | 0 |
+| `ck_router` wiring and clock gates | 4,119 | 505 | +545 | 0 |
+| `ck_pwr` | 1,496 | 201 | +1,682 | 0 |
+| `ck_icn` wiring, reset synchronizer | 1,526 | 137 | +329 | 0 |
+| total | 705,398 | 151,443 | +329 | |
 
 Units laid out by `make pnr UNIT=name` (ASAP7, corners WC and BC, 2,777 ps), at full size or,
 past 40,000 cells, through the reduced-size tops of `syn/pnr_reduced.sv`. Inputs that come from
