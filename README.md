@@ -138,7 +138,7 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 66.1, 67.1 and 66.4 % of bisection capacity at full offered load, 55.0 % at all three seeds with 55 % offered; no loss, duplication, reordering or illegal route (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 2.0 %: 48.1 % without and 47.2 % with errors (100,000-cycle windows, same seed, 85 words with injected errors, 2,322 words replayed) | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +329.4 ps (705,398 cells, 151,443 um2), on the RTL that lands | `make synth` |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +329.4 ps (705,398 cells, 151,443 um2) on `78cd2ad`, whose RTL is the current one | `make synth` |
 | idle power over power under load | at most 10 % | 14.2 % (38.18 mW load, 5.41 mW idle), on the design of `e6c1a5d` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.31 mW), same run | `make power` |
@@ -146,7 +146,7 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
-Cells, area and worst setup slack per unit, from `make synth` of the RTL that lands:
+Cells, area and worst setup slack per unit, from `make synth` of `78cd2ad`:
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
