@@ -281,8 +281,8 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
   synthesis netlist (29,325 cells, 465 s build, 8 s run).
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
-The whole block after synthesis (``make synth`` of ``78cd2ad``, whose RTL is the current one) has the
-following cells per unit, with macros counted as cells and included in the area:
+The whole block after synthesis (``make synth`` of ``78cd2ad``, whose RTL is the current one)
+has the following cells per unit, with macros counted as cells and included in the area:
 
 ==========  =========  =======  ==========
 unit        instances  cells    area um2
