@@ -139,9 +139,9 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 2.0 %: 48.1 % without and 47.2 % with errors (100,000-cycle windows, same seed, 85 words with injected errors, 2,322 words replayed) | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +329.4 ps (705,398 cells, 151,443 um2) on `78cd2ad`, whose RTL is the current one | `make synth` |
-| idle power over power under load | at most 10 % | 14.2 % (38.18 mW load, 5.41 mW idle), on the design of `e6c1a5d` | `make power` |
+| idle power over power under load | at most 10 % | 14.2 % (38.18 mW load, 5.41 mW idle), on `78cd2ad`, whose RTL is the current one | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
-| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.31 mW), same run | `make power` |
+| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.32 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 97.9 % of lines (2,850 of 2,911), 97.8 % of branches (1,023 of 1,046), 253 runs, on `f9988f9` | `make coverage` |
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
@@ -246,17 +246,17 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   spread between seeds, and the 55 % target stays missed. The register on `in_free_valid` inside
   `ck_ibuf` is not needed by the clock but stays, because the router's port timing specifies it.
 - Idle power is 14.2 % of loaded power against the 10 % target (`make power` on the netlist of
-  `make synth` of `e6c1a5d`, the design before the partner-reset status and `drop_pkt` fixes
-  of this landing: 38.18 mW at load, 5.41 mW idle). 99.9 % of flops are gated at idle and
-  89,706 of 89,712 registers carry simulated activity. Idle power is nearly all leakage. The 25
+  `make synth` of `78cd2ad`, whose RTL is the current one: 38.18 mW at load, 5.41 mW idle).
+  99.9 % of flops are gated at idle and 89,714 of 89,720 registers carry simulated activity. Idle power is nearly all leakage. The 25
   fake SRAM macros leak 3.22 mW whatever their state, 8.4 % of load power on their own, so the
   target cannot be met in OpenSTA's model with this number of macros. The standard cells alone
   take 2.19 mW at idle (5.7 % of load), and without the leakage of the 24 macros asleep over
-  the whole idle window idle is 2.31 mW (6.1 %). The largest idle contributors are the 16 input
+  the whole idle window idle is 2.32 mW (6.1 %). The largest idle contributors are the 16 input
   buffer macros (2.06 mW), the 6 replay macros (0.77 mW), the 2 staging macros of `ck_inject`
   (0.26 mW), the logic of the send side's credit counters (0.25 mW, of which 0.004 mW is
   leakage, so OpenSTA finds it switching at idle; why was not traced) and the input buffers'
-  logic (0.23 mW, mostly leakage).
+  logic (0.24 mW, mostly leakage). The same run on `e6c1a5d` gave the same figures to within
+  0.01 mW.
   - The load figure rose from 27.58 mW on `a5e1f08` to 38.18 mW because `syn/power.tcl` now
     gives the whole clock network zero slew. Before, OpenSTA capped each clock pin's toggle rate
     at one per slew, and an unbuffered clock gate output with a slew of several ns counted its
