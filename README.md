@@ -491,6 +491,11 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   `top_latency` (11), and the starvation bound proof did not finish in 75 minutes. The next
   step is to register the choice between a VC's head and second packet together with the VC,
   so that the per-VC bid test leaves the grant path.
+  On the current RTL (`c5dd21a`, whose `ck_link` is the current one) `ck_link` routed with no DRC
+  violation and setup +837 / +1,073 ps at WC / BC, but failed hold at BC by 17.4 ps on a
+  `tx_flit` input to the replay macro's write data, whose hold time is 50 ps. A second run with
+  `HOLD_MARGIN_GRT=25` and a retry of `ck_csr_reduced` at `CORE_UTIL=30 PLACE_DENS=0.40` were
+  still in detailed routing when they were stopped.
   `ck_csr_reduced` did not finish detailed routing, and `ck_eject` and `ck_inject` stay above
   36,000 cells at their smallest configurations (their fixed beat FIFOs, packet cutter and
   tracker of 64, the smallest that maps to a macro), which this machine cannot route beside other
@@ -517,29 +522,18 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   `rst_n` low over at least one clock edge. `csr_first_cycle` reads every register in the first
   cycle after a reset, and `top_first_cycle_regs` does so at the top level on six initial states
   (the rows `_s71` to `_s75` with it).
-- `.ci/run` takes 131 minutes on two cores, past its 120-minute limit. On a clean clone with an
-  empty HOME under `taskset -c 0,1`, on the design of `e17ea2c`, it ended with 330 passed and 1
-  failed: `top_reset_both`, then listed as a known failure, passed (XPASS), which counts as a
-  failure. Its check has since been corrected and the mark taken off. Coverage passed (lines 97.9 %, branches 97.9 %, 81 of 81 cover points). The
-  two cores were busy throughout, so the time is the work: lint 1 minute, elab 1, the 17 proof
-  targets 34 core-minutes (the starvation bound proof 19), the 18 bench builds 105 minutes of
-  holding one or two cores (9-node torus 16, 32-node torus 31, top 16 and 10, router 10, router with
-  assertions 8), the 265 tests 80 core-minutes (torus 31, top 25, router 15), the 30 planted faults
-  41 (the 16 router rows 36), and coverage 4 seconds. Verilator's gate dedupe alone had taken 13
-  minutes of each top-bench build before it was turned off. On 8 idle cores an earlier run of this
-  design took 44 minutes (330 passed, 0 failed). The design that lands adds 21 two-node rows
-  to that work, so its two-core time is longer still, and it was not measured on two cores.
-  On six cores (`taskset -c 2-7`, beside that two-core run for its first half hour), `.ci/run` on
-  a clean clone of this design at `f9988f9` took 71 minutes: lint, elab, all 17
-  proofs and all 30 planted faults passed (M06 and M21 by their equivalence proofs), coverage
-  reached 97.9 % of lines and 97.8 % of branches with 81 of 81 cover points, and the tests gave
-  264 passed, 7 failed and 1 known failure. The 32-node torus bench alone built for 36 minutes.
-  The commits after `f9988f9` act on those failures and were not run through `.ci/run` again: the
-  reset pulse rows failed on a race in the bench, whose fix passed both rows in a separate run;
-  two new rows that fail are marked as known failures and two that pass lost their mark; and the
-  credit report of the torus bench, whose first run stopped `torus_432_load_short` by using 24 GB,
-  was taken out, which returns that bench to the version the row passed on before.
-- The work of `.ci/run` was cut on `e6c1a5d` as below, without a new two-core run of the whole.
+- `.ci/run` does not fit a two-core machine. On a clean clone of `78cd2ad` (whose RTL and tests
+  are the current ones) with an empty HOME under `taskset -c 0,1`, beside synthesis, power and
+  layout runs on the other six cores, it had not finished after 140 minutes, when it was stopped.
+  By then lint, elab, every bench build, every planted fault,
+  the 32-node torus rows and 11 of the 17 proof targets (the starvation bound proof in 54
+  minutes) had passed, no test had failed, and top-level rows were still running. On `e17ea2c` the
+  same run took 131 minutes (330 passed, 1 failed): lint 1 minute, elab 1, the 17 proof targets
+  34 core-minutes (the starvation bound proof 19), the 18 bench builds 105 minutes of holding
+  one or two cores (9-node torus 16, 32-node torus 31, top 16 and 10, router 10, router with
+  assertions 8), the 265 tests 80 core-minutes, the 30 planted faults 41 and coverage 4 seconds.
+  The CI run that landed `e6c1a5d` passed in 44 minutes on its own machine.
+- The work of `.ci/run` was cut as below on `e6c1a5d`.
   Each change was measured on the item it targets, in CPU seconds, because the shared machine
   ran several other jobs and its wall-clock times were three to four times the CPU times. The
   "before" column is the two-core run above.
@@ -561,8 +555,8 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   144 MB of C++, so one build with both configurations would save about a third of a build. Its
   test process is one 21 MB function that gcc compiles in 118 CPU seconds at `-O0`, and Verilator
   5.052 cannot be told to keep the test tasks out of it from a configuration file. With about
-  1,000 s for the rows added since, the expected two-core time is about 117 minutes: under the
-  120-minute limit, not under 100. The 32-node rows were not run on the new torus build.
+  1,000 s for the rows added since, these cuts were expected to bring the two-core time to
+  about 117 minutes, and the run above shows that they did not.
 - The new two-node rows for the link, power and host gaps (wake errors, partner reset with lost
   words and packets, `partner_fresh`, idle entry with a credit return outstanding, the longest
   wake delay, quiet and lightly loaded links, the `nack_sent` interrupt, a clearing write at the
