@@ -559,7 +559,9 @@ def check_coverage(tests, results):
         path = fields.get("f", "")
         kind = fields.get("t")
         if path.startswith("dv/cover/") and kind in ("user", "covergroup"):
-            module = fields.get("page", "").split("/", 1)[-1]
+            # A point counts once over the parameter sets of its module (Verilator names each
+            # set module__<suffix>), as the test plan lists it once
+            module = fields.get("page", "").split("/", 1)[-1].split("__", 1)[0]
             # The hierarchy below the bound instance names the point in every instance
             name = re.sub(r"^.*?\.u_cover_\w+\.", "", fields.get("h", ""))
             covers[f"{module}.{name}"] += count
