@@ -364,6 +364,11 @@ def run(ids, jobs, with_tests, also=()):
     if waived > MAX_WAIVERS:
         print(f"{waived} survivors are waived, more than the {MAX_WAIVERS} allowed")
     print(f"{known} survivors listed as known issues")
+    # Wall seconds of each kind of work while it held its cores, to show where a run goes
+    tests_seconds = sum(future.result()["seconds"] for future in baseline.values())
+    print(f"work: builds {sum(session.build_seconds.values()):.0f} s, tests {tests_seconds:.0f} s, "
+          f"lint, elab and proofs {sum(seconds.values()):.0f} s, "
+          f"planted faults {sum(SECONDS.values()):.0f} s")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and tests_failed == 0 else 1
 

@@ -24,6 +24,9 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique", "-O2", "--verilate-jobs", "1",
     # One object per generated file, so a planted fault recompiles only the files it changes
     "--output-groups", "0",
+    # Loops of more than four turns stay loops: the C++ of the router bench shrank from 74 to
+    # 40 MB, it compiled in 40 % less time and ran its throughput test 10 % faster.
+    "--unroll-count", "4",
 ]
 # Every bench is built once with coverage and the cover points of the test plan, and make test,
 # make coverage and the planted faults all use that build. The hierarchical torus builds are the
@@ -215,6 +218,46 @@ def reuse_objects(base, obj):
     return copied
 
 
+# A test's own sequence, an initial block with its tasks inlined, becomes one coroutine that runs
+# a few steps a cycle at most. The torus bench's is 130,000 lines, which gcc took 780 CPU s to
+# compile at -O2 against 53 s at -O0, so such a file is compiled without optimization.
+LONG_PROCESS_LINES = 20000
+
+
+def long_process_files(obj, top):
+    """The generated files of the top model whose initial-block coroutine is longer than
+    LONG_PROCESS_LINES."""
+    found = []
+    for name in sorted(os.listdir(obj)):
+        if not (name.startswith(f"V{top}") and name.endswith(".cpp")):
+            continue
+        start = None
+        longest = 0
+        with open(os.path.join(obj, name)) as handle:
+            for number, line in enumerate(handle):
+                if line.startswith("VlCoroutine ") and "_eval_initial__" in line:
+                    start = number
+                elif line.startswith("}") and start is not None:
+                    longest = max(longest, number - start)
+                    start = None
+        if longest > LONG_PROCESS_LINES:
+            found.append(name)
+    return found
+
+
+def deoptimize_long_processes(obj, top):
+    """Appends to the top model's makefile a rule that compiles each long test process at -O0,
+    with the plain header in place of the precompiled one built for the other options."""
+    names = long_process_files(obj, top)
+    if names:
+        with open(os.path.join(obj, f"V{top}.mk"), "a") as handle:
+            for name in names:
+                target = name[:-4] + ".o"
+                handle.write(f"{target}: override OPT_FAST := -O0\n"
+                             f"{target}: override VK_PCH_I_FAST := -include V{top}__pch.h\n")
+    return names
+
+
 def build(cores, root, bench, base=None, priority=0.0):
     """Verilate and compile one testbench under root; returns the binary or None, a log and
     the seconds spent building, not counting the wait for cores.
@@ -259,6 +302,8 @@ def build(cores, root, bench, base=None, priority=0.0):
                 for step in (["-j", "1", "hier_verilation"], ["-j", str(jobs), "hier_build"]):
                     if result.returncode != 0:
                         break
+                    if step[-1] == "hier_build":
+                        handle.write(f"compiled at -O0: {deoptimize_long_processes(obj, top)}\n")
                     handle.flush()
                     result = subprocess.run(hier + step, cwd=root, stdout=handle,
                                             stderr=subprocess.STDOUT)
@@ -270,6 +315,7 @@ def build(cores, root, bench, base=None, priority=0.0):
                                         stderr=subprocess.STDOUT)
                 busy += time.time() - begin
             if result.returncode == 0:
+                handle.write(f"compiled at -O0: {deoptimize_long_processes(obj, top)}\n")
                 if base:
                     handle.write(f"reused {reuse_objects(base, obj)} objects of {base}\n")
                     handle.flush()
