@@ -32,10 +32,11 @@ VERILATOR_FLAGS = [
 # make coverage and the planted faults all use that build. The hierarchical torus builds are the
 # exception: with coverage one took over 16 minutes on two cores without finishing.
 COVERAGE = ["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f"]
-# The testbenches' timing processes become single functions of 100,000 lines or more,
-# which gcc takes over half an hour to optimize, so the C++ is built without optimization
-# unless a folder's build.flags asks for it (its -MAKEFLAGS come later and win).
-MAKE_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+# The model and the runtime are built at -O1, and code that runs once (Verilator's slow files
+# and the long test processes below) at -O0. A folder's build.flags may ask for more (its
+# -MAKEFLAGS come later and win). At -O1 the router bench ran router_throughput in 14 CPU s
+# against 53 s at -O0, for 40 s more of compiling.
+MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 DURATIONS = os.path.join(ROOT, "build", "sim", "durations.json")
 # The durations of a two-core CI run, copied from build/sim/durations.json, so that a fresh clone
 # also starts its longest work first
@@ -218,9 +219,10 @@ def reuse_objects(base, obj):
     return copied
 
 
-# A test's own sequence, an initial block with its tasks inlined, becomes one coroutine that runs
-# a few steps a cycle at most. The torus bench's is 130,000 lines, which gcc took 780 CPU s to
-# compile at -O2 against 53 s at -O0, so such a file is compiled without optimization.
+# A test's own sequence, an initial block with its tasks inlined, becomes one coroutine of up to
+# 130,000 lines (the torus bench's), which gcc took 780 CPU s to compile at -O2 against 53 s at
+# -O0. The file that holds it is compiled without optimization, which cost the torus row
+# torus_432_load_short about a tenth more run time.
 LONG_PROCESS_LINES = 20000
 
 
@@ -269,15 +271,10 @@ def build(cores, root, bench, base=None, priority=0.0):
     shutil.rmtree(obj, ignore_errors=True)
     os.makedirs(obj)
     flags, make, _ = bench_flags(root, bench)
-    # -TOPFLAGS "..." of build.flags go to the top model alone, not to its hierarchical blocks.
-    top_only = [flag for index, flag in enumerate(flags[1:])
-                if flags[index] == "-TOPFLAGS" for flag in shlex.split(flag)]
-    flags = [flag for index, flag in enumerate(flags)
-             if flag != "-TOPFLAGS" and (index == 0 or flags[index - 1] != "-TOPFLAGS")]
     jobs = max(2, cores.count // 2)
     coverage = [] if "--hierarchical" in flags else COVERAGE
     verilate = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", " ".join(MAKE_FLAGS), *flags,
-                *([] if "--hierarchical" in flags else top_only), "--top-module", top,
+                "--top-module", top,
                 "-f", filelist, *coverage, "--Mdir", obj, "-o", "sim"]
     log = os.path.join(obj, "build.log")
     busy = 0.0
@@ -296,9 +293,6 @@ def build(cores, root, bench, base=None, priority=0.0):
                 begin = time.time()
                 result = subprocess.run(verilate, cwd=root, stdout=handle,
                                         stderr=subprocess.STDOUT)
-                if result.returncode == 0 and top_only:
-                    with open(os.path.join(obj, f"V{top}__hierMkArgs.f"), "a") as args:
-                        args.write("".join(f"{shlex.quote(flag)}\n" for flag in top_only))
                 for step in (["-j", "1", "hier_verilation"], ["-j", str(jobs), "hier_build"]):
                     if result.returncode != 0:
                         break
