@@ -178,6 +178,17 @@ module ck_swalloc_formal
       assert (u_swalloc.hold_valid == held);
       for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
         assert (u_swalloc.chosen_vc[in_port] < ck_vc_t'(NUM_VCS));
+        assert (u_swalloc.cand_vc[in_port] < ck_vc_t'(NUM_VCS));
+        assert (u_swalloc.cand_vc_hot[in_port]
+                == (u_swalloc.cand_valid[in_port] ? NUM_VCS'(1) << u_swalloc.cand_vc[in_port] : '0));
+        if (u_swalloc.cand_valid[in_port]) begin
+          assert (u_swalloc.cand_hot[in_port] == NUM_PORTS'(1) << u_swalloc.cand_port[in_port]);
+        end
+        assert (!(u_swalloc.cand_old[in_port] && u_swalloc.cand_soon[in_port]));
+        for (int vc = 0; vc + 1 < NUM_VCS; vc++) begin
+          if (u_swalloc.rr_mask[in_port][vc]) assert (u_swalloc.rr_mask[in_port][vc+1]);
+          if (u_swalloc.soon_mask[in_port][vc]) assert (u_swalloc.soon_mask[in_port][vc+1]);
+        end
         assert (u_swalloc.hold[in_port].in_vc < ck_vc_t'(NUM_VCS));
         assert (u_swalloc.hold[in_port].out_vc < ck_vc_t'(NUM_VCS));
         if (joined[in_port]) assert (u_swalloc.in_output[in_port] == joined_output[in_port]);

@@ -18,6 +18,10 @@ module ck_swalloc
 
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [LEN_W:0] flits_t;
+  typedef struct packed {
+    logic     valid;
+    ck_port_e out_port;
+  } ck_bid_port_t;
 
   // A busy input this close to its tail may reserve an output that no free input wants.
   localparam flits_t NEAR_FLITS = 2;
@@ -33,6 +37,37 @@ module ck_swalloc
   // exclusive uses, and every mux that adds lies on the grant path.
   function automatic logic [NUM_PORTS-1:0] port_hot(input ck_port_e port);
     for (int index = 0; index < NUM_PORTS; index++) port_hot[index] = port == ck_port_e'(index);
+  endfunction
+
+  // Round robin in parallel form, the lowest bid at or above the mask first.
+  function automatic logic [NUM_VCS-1:0] rr_pick(input logic [NUM_VCS-1:0] bids,
+                                                 input logic [NUM_VCS-1:0] mask);
+    for (int index = 0; index < NUM_VCS; index++) begin
+      logic wins;
+      wins = bids[index];
+      for (int other = 0; other < NUM_VCS; other++) begin
+        if (other < index) wins &= !bids[other] || (mask[index] && !mask[other]);
+        else if (other > index) wins &= !bids[other] || mask[index] || !mask[other];
+      end
+      rr_pick[index] = wins;
+    end
+  endfunction
+
+  // Exactly one bit set, from pairs, without a carry chain
+  function automatic logic single(input logic [NUM_VCS-1:0] bits);
+    logic pair;
+    pair = 1'b0;
+    for (int index = 0; index < NUM_VCS; index++) begin
+      for (int other = index + 1; other < NUM_VCS; other++) pair |= bits[index] && bits[other];
+    end
+    single = bits != '0 && !pair;
+  endfunction
+
+  function automatic ck_vc_t vc_index(input logic [NUM_VCS-1:0] hot);
+    vc_index = '0;
+    for (int index = 0; index < NUM_VCS; index++) begin
+      if (hot[index]) vc_index = vc_index | ck_vc_t'(index);
+    end
   endfunction
 
   // JOIN AND HOLD STATE
@@ -61,7 +96,8 @@ module ck_swalloc
   logic      [NUM_PORTS-1:0] in_soon;
   logic      [NUM_PORTS-1:0] out_freeing;
   logic      [NUM_PORTS-1:0] out_near;
-  logic      [NUM_PORTS-1:0] out_open;
+  logic      [NUM_PORTS-1:0] out_idle;  // neither joined nor held
+  logic      [NUM_PORTS-1:0] out_open;  // idle in the next cycle, for the picks made now
   logic      [NUM_PORTS-1:0] out_soon;  // frees shortly, may be held now
   logic      [NUM_PORTS-1:0] out_now;  // free, or its tail read this cycle
   logic      [NUM_PORTS-1:0] out_was_enabled;
@@ -88,61 +124,39 @@ module ck_swalloc
       hold_late[in_port] = hold_valid[in_port] && !in_joined[in_port]
           && out_late[hold[in_port].out_port];
     end
-    out_open = ~out_joined & ~out_held;
+    out_idle = ~out_joined & ~out_held;
     out_soon = out_joined & out_near & ~out_held;
     out_now  = ~out_joined | out_freeing;
   end
 
-  // BIDS PER VC
-  // A VC bids with its head, or with its second packet while the head is blocked on an output
-  // that is not open and the second is bound for a port the head could never take. Bids for
-  // open outputs come first, and a VC with none may bid for an output that frees soon. The VC
-  // of a hold offers neither its head nor, when the hold is for its second packet, its second,
-  // because the hold's grant names the packet by its place in the list.
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_bid;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_soon_bid;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_second;
-  ck_vc_req_t [NUM_PORTS-1:0][NUM_VCS-1:0]                vc_target;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                old_head;
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0]                old_ready;  // head output open or soon
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] head_hot;  // head output, one-hot
-  logic       [NUM_PORTS-1:0][NUM_VCS-1:0][NUM_PORTS-1:0] target_hot;
+  // HEADS OF THIS CYCLE
+  // A head that reaches an idle input bids in the cycle after it was written, so this one
+  // request is looked at in the cycle of its bid. It bids only when it is the input's only
+  // head, which spares an arbiter on the way to the grant. Heads that arrive together are
+  // picked in the next cycle.
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] old_head;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] head_valid;
+  logic [NUM_PORTS-1:0] lone_head;  // exactly one head request at the input
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] lone_hot;  // [input][output], its idle output
+  ck_vc_t [NUM_PORTS-1:0] lone_vc;
+  ck_vc_req_t [NUM_PORTS-1:0] lone_req;
 
   always_comb begin
     for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      lone_hot[in_port] = '0;
+      lone_vc[in_port]  = '0;
+      lone_req[in_port] = '0;
       for (int vc = 0; vc < NUM_VCS; vc++) begin
-        ck_vc_req_t head_req;
-        ck_vc_req_t second_req;
-        logic       head_ok;
-        logic       second_ok;
-        logic       head_soon;
-        logic       second_soon;
-        logic       use_head;
-        logic       hold_here;
-        head_req = req[in_port][vc][0];
-        second_req = req[in_port][vc][1];
-        hold_here = hold_valid[in_port] && hold[in_port].in_vc == ck_vc_t'(vc);
-        head_ok = head_req.valid && out_open[head_req.out_port] && !hold_here;
-        second_ok  = second_req.valid && head_req.valid && !out_open[head_req.out_port]
-                  && !(hold_here && hold[in_port].second)
-                  && !head_ports[in_port][vc][second_req.out_port]
-                  && out_was_enabled[second_req.out_port]
-                  && out_open[second_req.out_port];
-        head_soon = head_req.valid && out_soon[head_req.out_port];
-        second_soon = second_req.valid && head_req.valid && !out_open[head_req.out_port]
-            && !out_soon[head_req.out_port] && !head_ports[in_port][vc][second_req.out_port]
-            && out_soon[second_req.out_port] && out_was_enabled[second_req.out_port];
-        use_head = head_ok || (!second_ok && head_soon);
-        vc_bid[in_port][vc] = head_ok || second_ok;
-        vc_soon_bid[in_port][vc] = head_soon || second_soon;
-        vc_second[in_port][vc] = !use_head;
-        vc_target[in_port][vc] = use_head ? head_req : second_req;
-        old_head[in_port][vc] = head_req.valid && head_req.old;
-        old_ready[in_port][vc] = head_ok || head_soon;
-        head_hot[in_port][vc] = port_hot(head_req.out_port);
-        target_hot[in_port][vc] = use_head ? head_hot[in_port][vc]
-            : port_hot(second_req.out_port);
+        head_valid[in_port][vc] = req[in_port][vc][0].valid;
+        old_head[in_port][vc]   = req[in_port][vc][0].valid && req[in_port][vc][0].old;
+        if (head_valid[in_port][vc]) begin
+          lone_hot[in_port] = lone_hot[in_port] | port_hot(req[in_port][vc][0].out_port);
+          lone_vc[in_port]  = lone_vc[in_port] | ck_vc_t'(vc);
+          lone_req[in_port] = lone_req[in_port] | req[in_port][vc][0];
+        end
       end
+      lone_head[in_port] = single(head_valid[in_port]);
+      lone_hot[in_port]  = lone_hot[in_port] & out_idle;
     end
   end
 
@@ -155,8 +169,6 @@ module ck_swalloc
   // at its output or a grant of its VC keeps its place, because a head that lost it there
   // could find its request down in every cycle in which the pick is made.
   logic   [NUM_PORTS-1:0] old_pick_valid;
-  logic   [NUM_PORTS-1:0] chosen_now;
-  ck_vc_t [NUM_PORTS-1:0] chosen_now_vc;
   logic   [NUM_PORTS-1:0] chosen_keep;
   logic   [NUM_PORTS-1:0] chosen_load;  // chosen head released or granted, take the next pick
   ck_vc_t [NUM_PORTS-1:0] chosen_next_vc;
@@ -168,12 +180,12 @@ module ck_swalloc
   ck_vc_t [NUM_PORTS-1:0] granted_vc_q;
 
   for (genvar in_port = 0; in_port < NUM_PORTS; in_port++) begin : g_old
-    logic [$clog2(NUM_VCS)-1:0] pick_index;
-    logic [        NUM_VCS-1:0] unused_old_grant;
-    logic [        NUM_VCS-1:0] old_other;  // old heads other than a kept chosen one
-    logic                       chosen_old;
-    ck_port_e                   chosen_port;
-    logic                       chosen_withdrawn;
+    logic     [$clog2(NUM_VCS)-1:0] pick_index;
+    logic     [        NUM_VCS-1:0] unused_old_grant;
+    logic     [        NUM_VCS-1:0] old_other;  // old heads other than a kept chosen one
+    logic                           chosen_old;
+    ck_port_e                       chosen_port;
+    logic                           chosen_withdrawn;
 
     assign chosen_old = req[in_port][chosen_vc[in_port]][0].old;
     assign chosen_port = req[in_port][chosen_vc[in_port]][0].out_port;
@@ -201,22 +213,80 @@ module ck_swalloc
         .grant_valid(old_pick_valid[in_port])
     );
 
-    assign chosen_now[in_port] = chosen_keep[in_port];
-    assign chosen_blocked_now[in_port] = chosen_keep[in_port] && chosen_blocked[in_port];
-    assign chosen_now_vc[in_port] = chosen_vc[in_port];
+    assign chosen_blocked_now[in_port] = chosen_valid[in_port] && chosen_blocked[in_port];
     assign chosen_next_vc[in_port] = ck_vc_t'(pick_index);
   end
 
+  // REGISTERED PICK
+  // Each input bids with one requester picked in the cycle before (see NEXT PICKS): its chosen
+  // old head, a round-robin pick for an open output, or a pick for an output that frees soon.
+  // The pick bids if the output is still free enough and the input is in a state to take it,
+  // which registered state alone decides. Whether its request still stands for the same
+  // output is known only late, so a pick whose request has gone or moved may win the output
+  // and is then neither granted nor taken. That costs the output one cycle, which is rare,
+  // because an output taken in the cycle of the pick was already left out of it.
+  logic       [NUM_PORTS-1:0]                cand_valid;
+  logic       [NUM_PORTS-1:0]                cand_old;  // the chosen old head
+  logic       [NUM_PORTS-1:0]                cand_soon;  // for an output that frees soon
+  ck_vc_t     [NUM_PORTS-1:0]                cand_vc;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0] cand_vc_hot;
+  logic       [NUM_PORTS-1:0]                cand_second;
+  ck_port_e   [NUM_PORTS-1:0]                cand_port;
+  logic       [NUM_PORTS-1:0][NUM_PORTS-1:0] cand_hot;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0] rr_mask;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0] soon_mask;
+  logic       [NUM_PORTS-1:0]                cand_fit;  // output and input still suit it
+  logic       [NUM_PORTS-1:0]                cand_live;
+  logic       [NUM_PORTS-1:0]                cand_stands;  // its request stands unchanged
+  ck_vc_req_t [NUM_PORTS-1:0]                cand_req;
+
+  always_comb begin
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      logic [NUM_PORTS-1:0] cand_head_ports;
+      logic [NUM_PORTS-1:0] cand_outputs;  // outputs the pick may still bid for
+      logic                 cand_hold_vc;
+      logic                 cand_input_ok;
+      cand_req[in_port] = '0;
+      cand_head_ports   = '0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        if (cand_vc_hot[in_port][vc]) begin
+          cand_req[in_port] = cand_req[in_port] | req[in_port][vc][cand_second[in_port]];
+          cand_head_ports   = cand_head_ports | head_ports[in_port][vc];
+        end
+      end
+      cand_hold_vc = hold_valid[in_port] && hold[in_port].in_vc == cand_vc[in_port]
+          && (hold[in_port].second || !cand_second[in_port]);
+      cand_outputs = cand_hold_vc ? '0 : out_idle;
+      if (cand_old[in_port] || cand_soon[in_port]) cand_outputs = cand_outputs | out_soon;
+      if (hold_valid[in_port]) begin
+        cand_input_ok = hold_late[in_port] && !cand_old[in_port] && !cand_soon[in_port];
+      end else if (cand_old[in_port]) begin
+        cand_input_ok = 1'b1;
+      end else if (cand_soon[in_port]) begin
+        cand_input_ok = (in_free[in_port] || in_soon[in_port]) && !chosen_blocked_now[in_port];
+      end else begin
+        cand_input_ok = in_free[in_port] || (in_near[in_port] && !chosen_blocked_now[in_port]);
+      end
+      cand_fit[in_port] = cand_valid[in_port] && (cand_hot[in_port] & cand_outputs) != '0
+          && (!cand_second[in_port] || (cand_hot[in_port] & out_was_enabled) != '0);
+      cand_stands[in_port] = cand_req[in_port].valid
+          && cand_req[in_port].out_port == cand_port[in_port]
+          && (!cand_second[in_port] || (cand_hot[in_port] & cand_head_ports) == '0);
+      cand_live[in_port] = cand_fit[in_port] && cand_input_ok;
+    end
+  end
+
   // INPUT STAGE
-  // A free input offers its chosen old head if that one can bid, else a round-robin pick. A
-  // busy input offers its chosen old head, or a round-robin pick when its tail is near, and a
-  // busy input that wins an output holds it. Once such a hold has cost the chosen old head an
-  // open output, the input makes no more of them until that head is granted. A free input whose
-  // hold waits on a late packet offers a round-robin pick for an open output. The pick is
-  // granted at once if it wins, and the hold waits for it.
+  // An input offers its registered pick, or, when it is free, holds nothing and has no pick,
+  // its only head if that one is bound for an idle output. A busy input that wins an output
+  // holds it. Once such a hold has cost the chosen old head an open output, the input makes no
+  // more of them until that head is granted. A free input whose hold waits on a late packet
+  // offers its round-robin pick for an open output. The pick is granted at once if it wins,
+  // and the hold waits for it.
   logic [NUM_PORTS-1:0] in_pick_old;
   ck_vc_t [NUM_PORTS-1:0] in_pick_vc;
   logic [NUM_PORTS-1:0] in_rr_used;
+  logic [NUM_PORTS-1:0] in_lone_used;
   logic [NUM_PORTS-1:0] in_soon_used;
   logic [NUM_PORTS-1:0] in_won;  // granted or held this cycle
   logic [NUM_PORTS-1:0] hold_start;  // winner holds its output
@@ -224,115 +294,30 @@ module ck_swalloc
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] pick_hot;  // [input][output]
   logic [NUM_PORTS-1:0] pick_second;
 
-  for (genvar in_port = 0; in_port < NUM_PORTS; in_port++) begin : g_input
-    logic [        NUM_VCS-1:0] rr_grant;
-    logic [$clog2(NUM_VCS)-1:0] rr_index;
-    logic                       rr_valid;
-    logic [        NUM_VCS-1:0] soon_grant;
-    logic [      NUM_PORTS-1:0] rr_hot;
-    logic [      NUM_PORTS-1:0] soon_hot;
-    logic [$clog2(NUM_VCS)-1:0] soon_index;
-    logic                       soon_valid;
+  logic [NUM_PORTS-1:0] pick_ok;  // the request behind the pick stands, known late
 
-    ck_rr_arb #(
-        .N       (NUM_VCS),
-        .PARALLEL(1'b1)
-    ) u_rr_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (vc_bid[in_port]),
-        .advance    (in_won[in_port] && in_rr_used[in_port]),
-        .grant      (rr_grant),
-        .grant_idx  (rr_index),
-        .grant_valid(rr_valid)
-    );
-
-    ck_rr_arb #(
-        .N       (NUM_VCS),
-        .PARALLEL(1'b1)
-    ) u_soon_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (vc_soon_bid[in_port]),
-        .advance    (in_won[in_port] && in_soon_used[in_port]),
-        .grant      (soon_grant),
-        .grant_idx  (soon_index),
-        .grant_valid(soon_valid)
-    );
-
-    assign old_bid[in_port] = chosen_now[in_port] && old_ready[in_port][chosen_now_vc[in_port]];
-
-    always_comb begin
-      in_pick_old[in_port]  = 1'b0;
-      in_rr_used[in_port]   = 1'b0;
-      in_soon_used[in_port] = 1'b0;
-      in_pick_vc[in_port]   = chosen_now_vc[in_port];
-      if (!hold_valid[in_port]) begin
-        if (old_bid[in_port]) begin
-          in_pick_old[in_port] = 1'b1;
-        end else if ((in_free[in_port] || (in_near[in_port] && !chosen_blocked_now[in_port]))
-                     && rr_valid) begin
-          in_rr_used[in_port] = 1'b1;
-          in_pick_vc[in_port] = ck_vc_t'(rr_index);
-        end else if ((in_free[in_port] || in_soon[in_port]) && !chosen_blocked_now[in_port]
-                     && soon_valid) begin
-          in_soon_used[in_port] = 1'b1;
-          in_pick_vc[in_port]   = ck_vc_t'(soon_index);
-        end
-      end else if (hold_late[in_port] && !old_bid[in_port] && rr_valid) begin
-        in_rr_used[in_port] = 1'b1;
-        in_pick_vc[in_port] = ck_vc_t'(rr_index);
-      end
-    end
-
-    // The requested output is formed one-hot from the arbiter grants, so the output stage
-    // does not wait for an encoded VC number.
-    always_comb begin
-      rr_hot   = '0;
-      soon_hot = '0;
-      for (int vc = 0; vc < NUM_VCS; vc++) begin
-        if (rr_grant[vc]) rr_hot = rr_hot | target_hot[in_port][vc];
-        if (soon_grant[vc]) soon_hot = soon_hot | target_hot[in_port][vc];
-      end
-      pick_hot[in_port] = '0;
-      if (in_pick_old[in_port]) pick_hot[in_port] = head_hot[in_port][chosen_now_vc[in_port]];
-      else if (in_rr_used[in_port]) pick_hot[in_port] = rr_hot;
-      else if (in_soon_used[in_port]) pick_hot[in_port] = soon_hot;
-    end
-
-    // The picked request is selected from the arbiter grants in parallel with the VC number.
-    // An old pick always names the head, whose output may be open or soon.
-    always_comb begin
-      ck_vc_req_t rr_req;
-      ck_vc_req_t soon_req;
-      logic       rr_second;
-      logic       soon_second;
-      rr_req      = '0;
-      soon_req    = '0;
-      rr_second   = 1'b0;
-      soon_second = 1'b0;
-      for (int vc = 0; vc < NUM_VCS; vc++) begin
-        if (rr_grant[vc]) begin
-          rr_req    = rr_req | vc_target[in_port][vc];
-          rr_second = rr_second | vc_second[in_port][vc];
-        end
-        if (soon_grant[vc]) begin
-          soon_req    = soon_req | vc_target[in_port][vc];
-          soon_second = soon_second | vc_second[in_port][vc];
-        end
-      end
-      if (in_rr_used[in_port]) begin
-        pick_req[in_port]    = rr_req;
-        pick_second[in_port] = rr_second;
-      end else if (in_soon_used[in_port]) begin
-        pick_req[in_port]    = soon_req;
-        pick_second[in_port] = soon_second;
-      end else if (in_pick_old[in_port]) begin
-        pick_req[in_port]    = req[in_port][chosen_now_vc[in_port]][0];
+  always_comb begin
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      logic lone_ok;
+      lone_ok = in_free[in_port] && !hold_valid[in_port] && !cand_valid[in_port]
+          && lone_head[in_port];
+      pick_ok[in_port] = lone_ok || cand_stands[in_port];
+      old_bid[in_port] = cand_fit[in_port] && cand_stands[in_port] && cand_old[in_port];
+      in_pick_old[in_port] = cand_live[in_port] && cand_old[in_port];
+      in_soon_used[in_port] = cand_live[in_port] && cand_soon[in_port];
+      in_lone_used[in_port] = lone_ok && lone_hot[in_port] != '0;
+      in_rr_used[in_port]   = (cand_live[in_port] && !cand_old[in_port] && !cand_soon[in_port])
+          || in_lone_used[in_port];
+      if (lone_ok) begin
+        pick_hot[in_port]    = lone_hot[in_port];
+        pick_req[in_port]    = lone_req[in_port];
         pick_second[in_port] = 1'b0;
+        in_pick_vc[in_port]  = lone_vc[in_port];
       end else begin
-        pick_req[in_port]    = vc_target[in_port][chosen_now_vc[in_port]];
-        pick_second[in_port] = vc_second[in_port][chosen_now_vc[in_port]];
+        pick_hot[in_port]    = cand_live[in_port] ? cand_hot[in_port] : '0;
+        pick_req[in_port]    = cand_req[in_port];
+        pick_second[in_port] = cand_second[in_port];
+        in_pick_vc[in_port]  = cand_vc[in_port];
       end
     end
   end
@@ -340,7 +325,9 @@ module ck_swalloc
   // OUTPUT STAGE
   // Old picks win over the rest through two round-robin arbiters per output. A near input's
   // pick counts only when no free input asked for the output in the cycle before. The registered
-  // test keeps the reduction over free picks off the arbitration path.
+  // test keeps the reduction over free picks off the arbitration path. The arbiters move on
+  // past a winner whose request turned out not to stand, so that winner keeps no other input
+  // from its turn.
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_req;  // [output][input]
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_old;
   logic  [NUM_PORTS-1:0][NUM_PORTS-1:0] out_win;  // [output][input], one-hot
@@ -372,7 +359,12 @@ module ck_swalloc
     end
   end
 
-  assign out_taken = out_win_valid & out_enable;
+  always_comb begin
+    for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
+      out_taken[out_port] = out_win_valid[out_port] && out_enable[out_port]
+          && (out_win[out_port] & pick_ok) != '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,13 +419,16 @@ module ck_swalloc
       chosen    = '0;
       won_now   = 1'b0;
       pick_port = '0;
+      // The input's own late test is applied after the OR over outputs, off the arbiter path.
       for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
         if (pick_hot[in_port][out_port]) pick_port = pick_port | port_t'(out_port);
-        if (out_taken[out_port] && out_win[out_port][in_port]) begin
+        if (out_enable[out_port] && out_win[out_port][in_port]) begin
           won_now         = won_now || out_now[out_port];
           in_won[in_port] = 1'b1;
         end
       end
+      won_now = won_now && pick_ok[in_port];
+      in_won[in_port] = in_won[in_port] && pick_ok[in_port];
       chosen.out_port = ck_port_e'(pick_port);
       chosen.valid = 1'b1;
       chosen.in_vc = in_pick_vc[in_port];
@@ -474,6 +469,157 @@ module ck_swalloc
     assign chosen_load[in_port] = !chosen_keep[in_port]
         || (grant[in_port].valid && !grant[in_port].second
             && grant[in_port].in_vc == chosen_vc[in_port]);
+  end
+
+  // NEXT PICKS
+  // The pick for the next cycle is made from this cycle's requests and registered. An output
+  // that has a bid now and is enabled will be taken, so it is not open for the pick, which
+  // turns a bid lost here into a pick for another output. A VC bids with its head, or with its
+  // second packet while the head is blocked on an output that is not open and the second is
+  // bound for a port the head could never take. Bids for open outputs come first, and a VC
+  // with none may bid for an output that frees soon. The VC of a hold offers neither its head
+  // nor, when the hold is for its second packet, its second, because the hold's grant names the
+  // packet by its place in the list. The chosen old head of the next cycle comes first when
+  // its output is open or frees soon. A take of that output in this cycle does not hold it
+  // back, because the take is most often another input's bid that the old head would beat in
+  // the next cycle, and leaving it out would let such bids keep the old head from ever bidding.
+  // For the same reason an old head whose request is down for the cycle after a take at its
+  // output is picked, as its request is back in the cycle of the bid.
+  // The input's state in the next cycle is taken as if it won nothing now, because an input
+  // that wins is busy for its packet.
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] vc_bid;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] vc_soon_bid;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] vc_second;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] vc_soon_second;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0] vc_old_ready;
+  logic [NUM_PORTS-1:0] out_near_next;  // joined input near its tail in the next cycle
+  logic [NUM_PORTS-1:0] out_soon_next;
+  logic [NUM_PORTS-1:0] out_reach;  // open or soon in the next cycle unless taken now
+
+  always_comb begin
+    out_near_next = '0;
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      if (in_joined[in_port] && in_remaining[in_port] <= OUT_NEAR_FLITS + 1) begin
+        out_near_next[in_output[in_port]] = 1'b1;
+      end
+    end
+    for (int out_port = 0; out_port < NUM_PORTS; out_port++) begin
+      logic taking;
+      taking = (out_req[out_port] & pick_ok) != '0 && out_enable[out_port];
+      out_open[out_port] = (out_idle[out_port] || (out_freeing[out_port] && !out_held[out_port]))
+          && !taking;
+      out_soon_next[out_port] = out_joined[out_port] && !out_freeing[out_port]
+          && out_near_next[out_port] && !out_held[out_port] && !taking;
+      out_reach[out_port] = !out_held[out_port]
+          && (!out_joined[out_port] || out_freeing[out_port] || out_near_next[out_port]);
+    end
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        ck_bid_port_t head_req;
+        ck_bid_port_t second_req;
+        logic         head_ok;
+        logic         second_ok;
+        logic         head_soon;
+        logic         second_soon;
+        logic         hold_here;
+        head_req = '{valid: req[in_port][vc][0].valid, out_port: req[in_port][vc][0].out_port};
+        second_req = '{valid: req[in_port][vc][1].valid, out_port: req[in_port][vc][1].out_port};
+        hold_here = hold_valid[in_port] && hold[in_port].in_vc == ck_vc_t'(vc);
+        head_ok = head_req.valid && out_open[head_req.out_port] && !hold_here;
+        second_ok  = second_req.valid && head_req.valid && !out_open[head_req.out_port]
+                  && !(hold_here && hold[in_port].second)
+                  && !head_ports[in_port][vc][second_req.out_port]
+                  && out_was_enabled[second_req.out_port]
+                  && out_open[second_req.out_port];
+        head_soon = head_req.valid && out_soon_next[head_req.out_port];
+        second_soon = second_req.valid && head_req.valid && !out_open[head_req.out_port]
+            && !out_soon_next[head_req.out_port] && !head_ports[in_port][vc][second_req.out_port]
+            && out_soon_next[second_req.out_port] && out_was_enabled[second_req.out_port];
+        vc_bid[in_port][vc] = head_ok || second_ok;
+        vc_soon_bid[in_port][vc] = head_soon || second_soon;
+        vc_second[in_port][vc] = !head_ok;
+        vc_soon_second[in_port][vc] = !head_soon;
+        vc_old_ready[in_port][vc] = (head_req.valid || out_taken_q[head_req.out_port])
+            && req[in_port][vc][0].old && out_reach[head_req.out_port];
+      end
+    end
+  end
+
+  logic     [NUM_PORTS-1:0]              next_valid;
+  logic     [NUM_PORTS-1:0]              next_old;
+  logic     [NUM_PORTS-1:0]              next_soon;
+  logic     [NUM_PORTS-1:0][NUM_VCS-1:0] next_vc_hot;
+  logic     [NUM_PORTS-1:0]              next_second;
+  ck_port_e [NUM_PORTS-1:0]              next_port;
+
+  always_comb begin
+    for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+      logic   [NUM_VCS-1:0] rr_grant;
+      logic   [NUM_VCS-1:0] soon_grant;
+      ck_vc_t               old_vc;
+      logic                 old_ready;
+      logic                 rr_next;  // a round-robin pick may bid in the next cycle
+      logic                 soon_next;
+      logic   [ PORT_W-1:0] port;
+      rr_grant = rr_pick(vc_bid[in_port], rr_mask[in_port]);
+      soon_grant = rr_pick(vc_soon_bid[in_port], soon_mask[in_port]);
+      old_vc = chosen_load[in_port] ? chosen_next_vc[in_port] : chosen_vc[in_port];
+      old_ready = (chosen_load[in_port] ? old_pick_valid[in_port] : chosen_valid[in_port])
+          && vc_old_ready[in_port][old_vc];
+      rr_next = in_now[in_port] || in_remaining[in_port] <= NEAR_FLITS + 1;
+      soon_next = in_now[in_port] || in_remaining[in_port] <= SOON_FLITS + 1;
+      next_old[in_port] = old_ready;
+      next_soon[in_port] = !old_ready && !(rr_next && rr_grant != '0) && soon_next
+          && soon_grant != '0;
+      if (next_old[in_port]) next_vc_hot[in_port] = NUM_VCS'(1) << old_vc;
+      else if (next_soon[in_port]) next_vc_hot[in_port] = soon_grant;
+      else next_vc_hot[in_port] = rr_grant;
+      next_valid[in_port] = next_vc_hot[in_port] != '0;
+      next_second[in_port] = 1'b0;
+      port = '0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        logic second;
+        second = !next_old[in_port] && (next_soon[in_port] ? vc_soon_second[in_port][vc]
+                                                           : vc_second[in_port][vc]);
+        if (next_vc_hot[in_port][vc]) begin
+          next_second[in_port] = next_second[in_port] | second;
+          port = port | req[in_port][vc][second].out_port;
+        end
+      end
+      next_port[in_port] = ck_port_e'(port);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid  <= '0;
+      cand_old    <= '0;
+      cand_soon   <= '0;
+      cand_vc     <= '0;
+      cand_vc_hot <= '0;
+      cand_second <= '0;
+      cand_port   <= '0;
+      cand_hot    <= '0;
+      rr_mask     <= '1;
+      soon_mask   <= '1;
+    end else begin
+      cand_valid  <= next_valid;
+      cand_old    <= next_old;
+      cand_soon   <= next_soon;
+      cand_vc_hot <= next_vc_hot;
+      cand_second <= next_second;
+      cand_port   <= next_port;
+      for (int in_port = 0; in_port < NUM_PORTS; in_port++) begin
+        cand_vc[in_port]  <= vc_index(next_vc_hot[in_port]);
+        cand_hot[in_port] <= port_hot(next_port[in_port]);
+        if (in_won[in_port] && in_rr_used[in_port] && !in_lone_used[in_port]) begin
+          rr_mask[in_port] <= ~((cand_vc_hot[in_port] << 1) - 1'b1);
+        end
+        if (in_won[in_port] && in_soon_used[in_port]) begin
+          soon_mask[in_port] <= ~((cand_vc_hot[in_port] << 1) - 1'b1);
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
