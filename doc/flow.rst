@@ -174,7 +174,7 @@ ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  ro
 ck_xbar       16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
 ck_ibuf       20,884   7,975.2  37.2 %      67.7     39.6     698.8      3.9  routed, 0 DRC      pass
 ck_link       15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass
-ck_swalloc    34,490   3,527.1  45.1 %    -143.5                         5.0  not reached        stopped
+ck_swalloc    27,185   3,263.0  44.0 %       0.8                                global route       stopped
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
 The commands, the design each run was on and the run times were:
@@ -188,7 +188,7 @@ ck_xbar     ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``                  
 ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``e4ae9ea``  184 min
             ``HOLD_MARGIN_GRT=25 CTS_SNAPSHOTS=1``
 ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``5e7785a``  65 min
-ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             ``0c8e8e1``  stopped, 68 min
+ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             see below    stopped, 51 min
 ==========  ===================================================================  ===========  =============
 
 - The reference flop of ``ck_obuf`` was chosen among the flops without an asynchronous reset
@@ -263,22 +263,25 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
   bit whose data input is an AND gate with one input on a tie-low cell, so it is never set and
   has no timing. The report now also counts a pin that the tie cells hold at a constant through
   logic as tied off, and with that change it passes every check on the same database.
-- ``ck_swalloc`` synthesizes in 7 minutes, 6 of them in ABC. Its decoders are built from
-  compares, so Yosys's resource sharing, which took most of the 38 minutes of the earlier design,
-  finds little to share. The worst setup paths still run from a ``req`` input to a ``grant`` or
-  ``take`` output in the same cycle, through one arbiter at the input and one at the output.
-  OpenSTA on the synthesis netlist gives them +127 ps and +163 ps (WC, ideal clock, so the
-  reference flop launches at the edge). After clock tree synthesis, which delays the reference
-  flop and so every input, the worst slack is -264 ps (-395 ps on the earlier design) on 159
-  endpoints, all of them ``grant`` and ``take`` bits. Setup repair took 29 minutes and left
-  -143 ps on 118 endpoints (``req[621]`` to ``grant[90]``, 1,251 ps of logic against 1,510 ps
-  before), and the run was stopped in global routing. The 131 ps gained before repair came from
-  choosing each input's old head a cycle ahead and from the parallel form of ``ck_rr_arb`` and
-  ``ck_age_arb`` (``PARALLEL``) in the switch allocator. Inside the block the same paths end in the input
-  buffers, the output units' credit counters and ``ck_router``'s counters, and ``make synth``
-  gave them +419 ps on the earlier design. The row gives the cells, area and slack after clock
-  tree synthesis and its repair. ``make gate-test GATE_UNIT=ck_swalloc`` passes on this
-  synthesis netlist (29,325 cells, 465 s build, 8 s run).
+- ``ck_swalloc`` picks each input's bid a cycle ahead and registers it, so in the cycle of the
+  grant a request passes only the output's age arbiter, and the test of whether a pick's request
+  still stands joins the grant after the arbiter. Only a header that reaches an idle input alone
+  bids from the requests of its own cycle. OpenSTA on the unit's synthesis netlist of an
+  intermediate RTL (WC, ideal clock) gives +489 ps from ``req`` to ``grant`` against +127 ps for
+  the design before it, +444 ps from ``req`` to the pick registers and +907 ps from registers to
+  outputs. The RTL that lands was not synthesized. It adds the test for a lone head to that
+  head's request, about one gate on the worst path. The worst paths run
+  from the head ports of an idle input through its lone-head request and the output arbiter to
+  another input's ``grant``. In the layout run the worst slack after clock tree synthesis was
+  -111 ps before repair and +0.1 ps after it (-264 and -143 ps on the design before), with the
+  reference flop's clock 232 ps late, and +0.8 ps after the repair on global-route parasitics.
+  The run was stopped in detailed routing. It was made on the intermediate RTL, and the RTL that
+  lands differs from it only in the rule for picking an old head and in testing for a lone head
+  in the request. The row gives the cells after
+  synthesis and the area and slack after global routing.
+  Inside the block the same paths end in the input buffers, the output units' credit counters
+  and ``ck_router``'s counters. ``make gate-test GATE_UNIT=ck_swalloc`` passed on the netlist of
+  the design before (29,325 cells, 465 s build, 8 s run) and was not rerun.
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
 The whole block after synthesis (``make synth`` of ``78cd2ad``, whose RTL is the current one)

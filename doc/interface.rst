@@ -377,6 +377,15 @@ cycle ``t`` therefore makes no bid in cycle ``t + 1``, and its next packet bids 
 ``t + 3``. Because a maximum packet keeps its input busy for nine cycles, packets of one VC still
 follow each other without a gap.
 
+Each input bids for one output per cycle, with a bid picked in the cycle before from the
+requests of that cycle and registered. The pick leaves out every output that has a bid in that
+cycle and is enabled, because such an output is taken. It bids only if its request still stands
+in the cycle of the bid for the same output, and a pick whose request has dropped or moved may
+still win its output, which then carries nothing new in that cycle. A header that reaches an
+input that is free, holds nothing and has no pick bids in its first cycle if it is the only head
+request of the input, so the zero-load latency stays at four cycles. A request that appears at
+a busy input, or beside another request, bids from the cycle after it appears.
+
 A head that has waited 511 cycles is old. Among the bids for one output old bids win, and bids of
 the same age are served round robin. Because an input and an output stay joined for a whole
 packet, a waiting packet whose input and output are never free in the same cycle would otherwise
@@ -408,8 +417,12 @@ Starvation bound. With outputs always ready and packets arriving without gaps, a
 its credit is granted within 2,221 cycles of starting to wait (511 cycles to become old, then at
 most ten old heads per input, each granted within nine openings of its output 18 cycles apart plus
 nine cycles from hold to grant). A packet whose flits arrive without gaps at a ready output is
-never late, so the late-output rule leaves the bound unchanged. The order of grants between inputs
-is otherwise free.
+never late, so the late-output rule leaves the bound unchanged. Picking bids a cycle ahead leaves
+it unchanged too. Every bid that could take the old head's output in a cycle was picked from the
+same state as the old head, which is picked whenever its output is free or frees soon in the next
+cycle, whatever is taken in the cycle of the pick, so it meets each such bid. A pick whose request
+no longer stands may waste one cycle of an output, but the arbiter then moves past it as if it
+had been granted. The order of grants between inputs is otherwise free.
 
 Input timing. ``in_free_valid`` of an input pulses in the cycle after the input reads a packet's
 tail, at most once per cycle, and the freed space can take a header presented in the cycle of the

@@ -55,11 +55,13 @@ active-low reset.
   per-VC packet credits, reservations and a shared pool. VC requests, including the adaptive
   port choice and the credit check, are registered a cycle ahead of switch allocation, and a
   grant reaches the input buffer's lists a cycle later, so switch allocation sees only
-  registered inputs. The switch allocator chooses each input's next old head a cycle ahead, and
-  its round-robin and age arbiters compare every pair of requesters in parallel, so a request
-  reaches its grant through one arbiter at the input and one at the output. Adaptive packets
-  prefer the productive port whose link has fewer packets outstanding downstream, and the other
-  VCs of an input may bid while the output it holds waits for a late flit.
+  registered inputs. The switch allocator picks each input's bid a cycle ahead (its old head, a
+  round-robin pick or a hold for an output that frees soon) and registers it, so in the cycle of
+  the grant a request passes only the output's age arbiter, which compares every pair of
+  requesters in parallel. A header that reaches an idle input alone bids in its first cycle.
+  Adaptive packets prefer the productive port whose link has fewer packets outstanding
+  downstream, and the other VCs of an input may bid while the output it holds waits for a late
+  flit.
 - Network interface: four command queues, send connections with windows, generations and 16-bit
   sequence numbers; eager messages on the ordered class; rendezvous above `EAGER_MAX` in adaptive
   mode (RTS on the ordered class, CTS on the adaptive response class, DATA on the adaptive VCs
@@ -121,7 +123,7 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | figure | target | measured | measured by |
 |---|---|---|---|
 | header through the router at zero load | at most 4 cycles | 4 cycles | `router_latency` |
-| command to first flit on a torus link, memory at minimum latency | at most 14 cycles | 10 cycles | `top_latency` |
+| command to first flit on a torus link, memory at minimum latency | at most 14 cycles | 11 cycles (1-byte command, 10 for 256 bytes; 10 before the registered switch bid) | `top_latency` |
 | single router, uniform random maximum packets, lowest output | 85 % on every run | 88.0 % to 91.1 % over eight seeds, 20,000-cycle window | `router_throughput`, `router_throughput_2` to `_8` |
 | AXI read data channel busy, injection at full load | 95 % | 100 % eager, 100 % with rendezvous | `inject_unit_throughput`, `inject_unit_rdv_throughput` |
 | AXI write channel busy, both host outputs loaded | 95 % | 100 % (5,120 beats in 5,120 cycles) | `eject_unit_throughput` |
@@ -176,7 +178,7 @@ other units and the PHY inputs are timed from the clock pin of one of the unit's
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
 | `ck_link` | 15,204 | 3,834 | 27 % | +738 / +1,034 | +4.2 / +1.0 | routed, no DRC violation, report passes (`CORE_UTIL=25 PLACE_DENS=0.45`, x1 clock gate cell) |
 | `ck_ibuf` | 20,884 | 7,975 | 37 % | +68 / +699 | +40 / +3.9 | routed, no DRC violation, report passes (`CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 4,344 hold buffers) |
-| `ck_swalloc` | 34,490 | 3,527 | 45 % | -143 / not read | +5.0, worst of both | fails setup on `req` to `grant` and `take` in one cycle (-264 ps before repair); stopped in global routing |
+| `ck_swalloc` | 27,185 after synthesis | 3,263 | 44 % | +0.8 / not read | not read | intermediate RTL (see Known issues): -111 ps before repair after clock tree synthesis, +0.8 ps after repair on global-route parasitics; stopped in detailed routing |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
 | `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left |
 | `ck_eject_reduced`, `ck_inject_reduced` | 36,258, 37,645 after synthesis | | | | | not run, above the 35,000 cells this machine routes beside other jobs |
@@ -233,8 +235,9 @@ The starvation bound proof drives `ck_swalloc` with heads that keep their output
 outputs that are always enabled and tails read without gaps, and models the VC allocator's rule
 that a head becomes old after a threshold (3 here, 511 in the design). The specification's
 derivation of the bound gives 31 cycles at this size and 2,221 at full size. A cover task reaches
-a wait of 13 cycles, and a bound of 14 was also proved by hand with the same engine, so the
-derivation is conservative. The full-size bound is checked in simulation only, by
+a wait of 13 cycles, and a bound of 14 was also proved by hand with the same engine on the
+design before the registered switch bid (not rerun), so the derivation is conservative. With
+the registered bid the proof of 31 cycles took 37 minutes. The full-size bound is checked in simulation only, by
 `a_sva_starvation_bound` in the router benches (`sva_router_throughput`, `sva_router_latency`).
 
 ## Known issues
@@ -473,24 +476,19 @@ derivation is conservative. The full-size bound is checked in simulation only, b
   margin after global routing (`HOLD_MARGIN_GRT=25`) and keeps 3.9 ps at the fast corner, on the
   write-data pins of its macros, which the library gives a 50 ps hold time. 4,344 of its 20,884
   cells are hold buffers, 1,108 endpoints of them flops that hold their value through a
-  multiplexer, because the library has no flop with an enable. `ck_swalloc` fails setup by 143 ps
-  after repair (-264 ps after clock tree synthesis, against -395 ps on the earlier design) on its
-  paths from a `req` input to a `grant` or `take` output. The unit run gives 700 ps to the logic
-  on each side, and a request still passes an arbiter at the input and one at the output in the
-  same cycle. Inside the block these paths run from the VC allocator's request register through
-  the switch allocator to the input buffers, the output units' credit counters and `ck_router`'s
-  counters, and `make synth` gave them +419 ps before placement on the earlier design. A
-  register on `take` alone would not help, because `grant` carries the same arbitration. The
-  fix tried next chose each input's VC a cycle ahead, with a registered pick that an input
-  with nothing to pick takes from the header written in the same cycle. It did not land. On the
-  unit's synthesis netlist it gained only 31 ps on `req` to `grant` (+127 to +158 ps) and 11 ps
-  on `req` to `take`, because about 1,170 ps of logic remains on the path: whether each VC
-  may bid (the open-output lookup and the second-packet rule), the choice among the input's
-  old, round-robin and soon bids, and the output's age arbiter. It cost 1.4 to 4.0 points of
-  `router_throughput` (lowest output 85.8 to 88.5 % over the eight seeds), one cycle of
-  `top_latency` (11), and the starvation bound proof did not finish in 75 minutes. The next
-  step is to register the choice between a VC's head and second packet together with the VC,
-  so that the per-VC bid test leaves the grant path.
+  multiplexer, because the library has no flop with an enable. `ck_swalloc` has not finished a layout on
+  the current RTL. The design before it failed setup by 143 ps after repair (-264 ps after clock
+  tree synthesis) on its paths from a `req` input to a `grant` or `take` output, because a
+  request passed an arbiter at the input and one at the output in the same cycle. Each input's
+  bid is now picked a cycle ahead and registered. A run of `make pnr UNIT=ck_swalloc` on an
+  intermediate RTL (27,185 cells after synthesis, 3,263 um2, 44 %)
+  reached -111 ps after clock tree synthesis and +0.1 ps after its repair, and +0.8 ps after
+  repair on global-route parasitics, and was stopped in detailed routing. The margin is that
+  thin because the unit run gives 700 ps to the logic on each side of these paths and launches
+  `req` from a flop clock 232 ps after the edge. The RTL that lands differs from that run in
+  the rule for picking an old head and in the lone-head test, which is now part of the request
+  and adds about one gate to the worst path, so the layout must be run again on it.
+  An earlier fix that registered only each input's VC gained 31 ps and did not land.
   On the current RTL (`c5dd21a`, whose `ck_link` is the current one) `ck_link` routed with no DRC
   violation and setup +837 / +1,073 ps at WC / BC, but failed hold at BC by 17.4 ps on a
   `tx_flit` input to the replay macro's write data, whose hold time is 50 ps. A second run with
