@@ -153,8 +153,12 @@ We note some limits of the unit runs:
   flops are. Each unit with a macro (``ck_ibuf``, ``ck_link_tx``, ``ck_inject_stage`` through
   ``ck_inject``, ``ck_eject_msg`` through ``ck_eject``) has a ``free_clk`` port and a ``clk_on``
   port (the enable of the gate of its ``clk``). A unit laid out alone then has two clock ports,
-  and ``syn/constraints.sdc`` defines the clock on both. No layout has been run on this design
-  yet, so the hold repair it saves is not measured.
+  and ``syn/constraints.sdc`` defines the clock on both. In the ``ck_link`` run of ``04f4d6a``
+  the replay macro is clocked at 157.6 ps (BC) and the reference flop at 159.0 ps, so the skew
+  is gone. Its write data still needs about 50 ps of delay from the input port, because the
+  50 ps minimum input delay covers only the 50 ps clock uncertainty and leaves the macro's hold
+  time of 50 ps to the path, and ``tx_flit`` reaches ``wd_in`` through only an input buffer and
+  one AND gate.
 
 Results
 ~~~~~~~
@@ -173,7 +177,8 @@ ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  ro
 ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass
 ck_xbar       16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
 ck_ibuf       20,884   7,975.2  37.2 %      67.7     39.6     698.8      3.9  routed, 0 DRC      pass
-ck_link       15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass
+ck_link       17,500   3,982.6  28.0 %     830.6     44.0    1068.8      9.3  routed, 0 DRC      pass
+ck_link (x1)  15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass
 ck_swalloc    34,490   3,527.1  45.1 %    -143.5                         5.0  not reached        stopped
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
@@ -187,6 +192,8 @@ ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                
 ck_xbar     ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``                   ``58b7a99``
 ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``e4ae9ea``  184 min
             ``HOLD_MARGIN_GRT=25 CTS_SNAPSHOTS=1``
+ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``04f4d6a``  90 min
+            ``HOLD_MARGIN_GRT=25``
 ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``5e7785a``  65 min
 ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             ``0c8e8e1``  stopped, 68 min
 ==========  ===================================================================  ===========  =============
@@ -262,7 +269,29 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
   ``make pnr`` failed its report on one unconstrained endpoint, ``u_tx/slot_ctl[3]``, a flop
   bit whose data input is an AND gate with one input on a tie-low cell, so it is never set and
   has no timing. The report now also counts a pin that the tie cells hold at a constant through
-  logic as tied off, and with that change it passes every check on the same database.
+  logic as tied off, and with that change it passes every check on the same database. That
+  run (``x1``) had the x1 clock gate cell, and the replay macro's clock passed the unit's gate
+  and the macro's own in series.
+- The ``ck_link`` of ``c5dd21a`` has the x4 gate cell and one gate per macro, and its RTL is
+  the same at ``04f4d6a``. Run with the settings of the ``x1`` row, it routed with no DRC
+  violation and setup +837 ps (WC) and +1,073 ps (BC), but failed hold at BC by 17.4 ps on a
+  ``tx_flit`` bit to the replay macro's write data, after a repair to 5 ps on global-route
+  parasitics. The run of ``04f4d6a`` repairs to 25 ps after global routing
+  (``HOLD_MARGIN_GRT=25``) and passes every check of ``syn/pnr_report.tcl``:
+
+  - Before the repair after clock tree synthesis the worst hold slack was -22.5 ps, on the
+    receiver's ``ctl_word`` flops, not on the macro. That repair added 1,059 buffers.
+  - Global routing ended with no overflow at 9.4 % average use. On its parasitics hold was
+    -3.9 ps, and the repair to 25 ps found 1,898 endpoints and added 2,635 buffers in 6.7
+    minutes. The margin applies to every endpoint, although the failing endpoint of the run
+    of ``c5dd21a`` was a macro pin.
+  - Detailed routing took 63 minutes and four iterations (2,791 violations after the first,
+    then 371, 193 and none), with a peak of 7.8 GB, at a load average of 10 to 14 on the
+    machine's eight cores.
+  - On the extracted parasitics the eight worst hold endpoints at BC are all macro pins
+    (``wd_in`` from +9.3 ps, and ``addr_in[3]`` at +13.0 ps). At WC the worst is +44.0 ps on a
+    flop, and the macro pins have +54.4 ps.
+  - The unit has 2,296 more cells than the ``x1`` run, most of them hold buffers.
 - ``ck_swalloc`` synthesizes in 7 minutes, 6 of them in ABC. Its decoders are built from
   compares, so Yosys's resource sharing, which took most of the 38 minutes of the earlier design,
   finds little to share. The worst setup paths still run from a ``req`` input to a ``grant`` or
