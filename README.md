@@ -112,9 +112,11 @@ lays out one unit at a time. What is missing or missed is under Known issues.
 | `.ci/run` | lint, elab, test, coverage, formal and mutants on one pool of cores, ending with `N passed, N failed`; a missing target or summary is a failure |
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, OpenROAD flow scripts with
-OpenSTA, Python 3 and rumur. The torus testbench is built with C++ optimization and one Verilator
-thread (`dv/torus/build.flags`), the other testbenches without optimization, because their
-timing processes take gcc too long to optimize. One 32-node torus build serves every torus row,
+OpenSTA, Python 3 and rumur. The torus testbench is built at `-O2` with one Verilator thread
+(`dv/torus/build.flags`), the other testbenches at `-O1`. Code that runs once is compiled at
+`-O0` in every bench: Verilator's slow files, and the file holding a test's own sequence, whose
+initial block with its tasks inlined can reach 130,000 lines (`scripts/run_tests.py`). Loops of
+more than four turns stay loops (`--unroll-count 4`). One 32-node torus build serves every torus row,
 and nodes beyond the torus of a row get no clock. The router, eject and link unit benches are
 built with the assertions of `dv/formal` bound in, and the assertion rows share those builds.
 
@@ -140,15 +142,15 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 66.1, 67.1 and 66.4 % of bisection capacity at full offered load, 55.0 % at all three seeds with 55 % offered; no loss, duplication, reordering or illegal route (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 2.0 %: 48.1 % without and 47.2 % with errors (100,000-cycle windows, same seed, 85 words with injected errors, 2,322 words replayed) | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +329.4 ps (705,398 cells, 151,443 um2) on `78cd2ad`, whose RTL is the current one | `make synth` |
-| idle power over power under load | at most 10 % | 14.2 % (38.18 mW load, 5.41 mW idle), on `78cd2ad`, whose RTL is the current one | `make power` |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +329.4 ps (705,398 cells, 151,443 um2) on `78cd2ad`, the RTL before the registered switch bid of `ck_swalloc` | `make synth` |
+| idle power over power under load | at most 10 % | 14.2 % (38.18 mW load, 5.41 mW idle), on `78cd2ad`, the RTL before the registered switch bid of `ck_swalloc` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.32 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 97.9 % of lines (2,850 of 2,911), 97.8 % of branches (1,023 of 1,046), 253 runs, on `f9988f9` | `make coverage` |
 | test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
-Cells, area and worst setup slack per unit, from `make synth` of `78cd2ad`:
+Cells, area and worst setup slack per unit, from `make synth` of `78cd2ad` (before the registered switch bid):
 
 | unit | cells | area (um2) | worst slack (ps) | failing endpoints |
 |---|---|---|---|---|
@@ -176,7 +178,7 @@ other units and the PHY inputs are timed from the clock pin of one of the unit's
 | `ck_pwr` | 1,769 | 219 | 44 % | +459 / +922 | +7.5 / +2.6 | routed, no DRC violation, report passes (`c5dd21a`, whose `ck_pwr` lands) |
 | `ck_obuf` | 9,905 | 1,315 | 46 % | +386 / +1,082 | +11 / +2.9 | routed, no DRC violation, report passes (earlier design) |
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
-| `ck_link` | 15,204 | 3,834 | 27 % | +738 / +1,034 | +4.2 / +1.0 | routed, no DRC violation, report passes (`CORE_UTIL=25 PLACE_DENS=0.45`, x1 clock gate cell) |
+| `ck_link` | 17,500 | 3,983 | 28 % | +831 / +1,069 | +44.0 / +9.3 | routed, no DRC violation, report passes (`04f4d6a`, whose `ck_link` lands, `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25`) |
 | `ck_ibuf` | 20,884 | 7,975 | 37 % | +68 / +699 | +40 / +3.9 | routed, no DRC violation, report passes (`CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 4,344 hold buffers) |
 | `ck_swalloc` | 27,185 after synthesis | 3,263 | 44 % | +0.8 / not read | not read | intermediate RTL (see Known issues): -111 ps before repair after clock tree synthesis, +0.8 ps after repair on global-route parasitics; stopped in detailed routing |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
@@ -249,7 +251,7 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
   spread between seeds, and the 55 % target stays missed. The register on `in_free_valid` inside
   `ck_ibuf` is not needed by the clock but stays, because the router's port timing specifies it.
 - Idle power is 14.2 % of loaded power against the 10 % target (`make power` on the netlist of
-  `make synth` of `78cd2ad`, whose RTL is the current one: 38.18 mW at load, 5.41 mW idle).
+  `make synth` of `78cd2ad`, the RTL before the registered switch bid of `ck_swalloc`: 38.18 mW at load, 5.41 mW idle).
   99.9 % of flops are gated at idle and 89,714 of 89,720 registers carry simulated activity. Idle power is nearly all leakage. The 25
   fake SRAM macros leak 3.22 mW whatever their state, 8.4 % of load power on their own, so the
   target cannot be met in OpenSTA's model with this number of macros. The standard cells alone
@@ -281,9 +283,9 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
     encoding is kept.
   - The router event register of `ck_csr` (24 flops) still runs on the free clock, because the
     router's events arrive too late in the cycle to form a gate enable.
-- Each SRAM macro is clocked through one gate from the free clock since `b75dd2b`. `make power`
-  and `make synth` ran on that design (above), but no layout or gate-level run did, and a
-  `ck_ibuf` netlist made before it lacks the new `free_clk` and `clk_on` ports, so `make
+- Each SRAM macro is clocked through one gate from the free clock since `b75dd2b`. `make power`,
+  `make synth` and the layout of `ck_link` ran on that design (above), but no gate-level run did,
+  and a `ck_ibuf` netlist made before it lacks the new `free_clk` and `clk_on` ports, so `make
   gate-test` needs it synthesized again.
 - The 4 x 4 x 2 torus accepts 48.0 % of bisection capacity at full offered load against the target
   of 55 % (`make torus`, 190,000 cycles, on `c2c0ccf`, before the early credit rule). One AXI read and one write beat per cycle
@@ -349,6 +351,23 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
       through one AXI channel, so it does not tell how much of the ejection loss that single
       channel costs by itself and how much its implementation. The bench runs outside CI in
       `make torus`, because its own build took 16 minutes on a loaded machine.
+    - A payload buffer per host output at ejection was measured and not landed. Each output
+      had its own buffer of 16 flits, with an order queue that kept payload in header order on
+      the write channel (about 8,300 flops). `torus_432_offered_100_<seed>` gave 48.1, 48.4
+      and 47.8 % at seeds 12, 112 and 212, against 47.2, 45.7 and 48.3 % on `04f4d6a`, and 47.3,
+      48.4 and 46.5 % with 8 flits per output. Host outputs holding a flit not taken fell from
+      15.5 to 18.3 % of cycles to 9.4 to 10.9 %, AXI write and read beats stayed at 78 to 83 %,
+      and link inputs still waited on a host output joined elsewhere in 10.0 to 11.4 % of
+      cycles (11.6 to 12.8 % without). The gain is within the spread between seeds. Reads sat at
+      their outstanding limit in under 1.5 % of cycles, and memory answers in 4 cycles.
+    - The send side's queue head waits for a router host-input credit in 20 to 25 % of cycles,
+      and because packets leave in cut order through one queue and one staging ring, it holds
+      up every packet behind it, also those for the other host port or another VC. The network
+      bench sends any queued packet that has a credit, and its ordered packets go to random
+      destinations, where an eager message here sends up to 16 packets in a row to one
+      destination on D0. A send side on which a packet without a credit does not block the
+      others is the next step to measure (a similar change gave 46.9 % before the network bench
+      existed).
   - The hold rule, lost allocations, held outputs and clock gating together cost under 2 % of
     cycles at every input. The largest loss is a head whose output is joined to another input
     while no other VC of its input can bid for a free output (14 to 20 % of cycles on the link
@@ -489,11 +508,13 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
   the rule for picking an old head and in the lone-head test, which is now part of the request
   and adds about one gate to the worst path, so the layout must be run again on it.
   An earlier fix that registered only each input's VC gained 31 ps and did not land.
-  On the current RTL (`c5dd21a`, whose `ck_link` is the current one) `ck_link` routed with no DRC
-  violation and setup +837 / +1,073 ps at WC / BC, but failed hold at BC by 17.4 ps on a
-  `tx_flit` input to the replay macro's write data, whose hold time is 50 ps. A second run with
-  `HOLD_MARGIN_GRT=25` and a retry of `ck_csr_reduced` at `CORE_UTIL=30 PLACE_DENS=0.40` were
-  still in detailed routing when they were stopped.
+  `ck_link` on `c5dd21a` (whose `ck_link` is the current one) routed with no DRC violation but
+  failed hold at BC by 17.4 ps on a `tx_flit` input to the replay macro's write data, whose
+  hold time is 50 ps, after a repair to 5 ps on global-route parasitics. Its macros already had
+  one clock gate each, so the fix was the flow's: the run on `04f4d6a` repairs hold to 25 ps
+  after global routing (`HOLD_MARGIN_GRT=25`) and passes, with the macro pins the worst hold
+  endpoints at BC (+9.3 ps on `wd_in`) and 2,296 more cells than the earlier x1 run, most of
+  them hold buffers (`doc/flow.rst`).
   `ck_csr_reduced` did not finish detailed routing, and `ck_eject` and `ck_inject` stay above
   36,000 cells at their smallest configurations (their fixed beat FIFOs, packet cutter and
   tracker of 64, the smallest that maps to a macro), which this machine cannot route beside other
