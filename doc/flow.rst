@@ -415,6 +415,12 @@ ck_csr_reduced      ``make pnr UNIT=ck_csr_reduced NUM_CORES=2``                
   first iteration with 7,721 violations 36 minutes after it started and used up to 9.0 GB. It
   was stopped 48 minutes after it started, halfway through its second iteration with 5,599
   violations, when these results were due.
+- A run of ``04f4d6a`` (``make pnr UNIT=ck_csr_reduced NUM_CORES=2 CORE_UTIL=30
+  PLACE_DENS=0.40``) added 2,332 hold buffers after clock tree synthesis and 7 after global
+  routing, which ended without overflow at 13.8 % average use in 11 minutes. On global-route
+  parasitics setup was +497.2 ps and hold +5.1 ps (WC). Detailed routing ended its first
+  iteration with 7,231 violations after 41 minutes, with a peak of 10.0 GB, and had not ended
+  when these results were due, 83 minutes after the run started.
 - ``ck_eject_reduced`` and ``ck_inject_reduced`` were synthesized but not laid out. They are
   above 35,000 cells at their smallest configurations, and no layout slot was left for them.
 
