@@ -112,11 +112,9 @@ lays out one unit at a time. What is missing or missed is under Known issues.
 | `.ci/run` | lint, elab, test, coverage, formal and mutants on one pool of cores, ending with `N passed, N failed`; a missing target or summary is a failure |
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, OpenROAD flow scripts with
-OpenSTA, Python 3 and rumur. The torus testbench is built at `-O2` with one Verilator thread
-(`dv/torus/build.flags`), the other testbenches at `-O1`. Code that runs once is compiled at
-`-O0` in every bench: Verilator's slow files, and the file holding a test's own sequence, whose
-initial block with its tasks inlined can reach 130,000 lines (`scripts/run_tests.py`). Loops of
-more than four turns stay loops (`--unroll-count 4`). One 32-node torus build serves every torus row,
+OpenSTA, Python 3 and rumur. The torus testbench is built with C++ optimization and one Verilator
+thread (`dv/torus/build.flags`), the other testbenches without optimization, because their
+timing processes take gcc too long to optimize. One 32-node torus build serves every torus row,
 and nodes beyond the torus of a row get no clock. The router, eject and link unit benches are
 built with the assertions of `dv/formal` bound in, and the assertion rows share those builds.
 
@@ -126,7 +124,7 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 |---|---|---|---|
 | header through the router at zero load | at most 4 cycles | 4 cycles | `router_latency` |
 | command to first flit on a torus link, memory at minimum latency | at most 14 cycles | 11 cycles (1-byte command, 10 for 256 bytes; 10 before the registered switch bid) | `top_latency` |
-| single router, uniform random maximum packets, lowest output | 85 % on every run | 88.0 % to 91.1 % over eight seeds, 20,000-cycle window | `router_throughput`, `router_throughput_2` to `_8` |
+| single router, uniform random maximum packets, lowest output | 85 % on every run | 87.8 % to 90.8 % over eight seeds, 20,000-cycle window (88.0 % to 91.1 % before the registered switch bid) | `router_throughput`, `router_throughput_2` to `_8` |
 | AXI read data channel busy, injection at full load | 95 % | 100 % eager, 100 % with rendezvous | `inject_unit_throughput`, `inject_unit_rdv_throughput` |
 | AXI write channel busy, both host outputs loaded | 95 % | 100 % (5,120 beats in 5,120 cycles) | `eject_unit_throughput` |
 | link words other than headers and payload, both directions at full rate | none needed | 0.00 %, no replay-buffer stall | `link_unit_full_rate` |
@@ -541,17 +539,23 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
   `rst_n` low over at least one clock edge. `csr_first_cycle` reads every register in the first
   cycle after a reset, and `top_first_cycle_regs` does so at the top level on six initial states
   (the rows `_s71` to `_s75` with it).
-- `.ci/run` does not fit a two-core machine. On a clean clone of `78cd2ad` (whose RTL and tests
-  are the current ones) with an empty HOME under `taskset -c 0,1`, beside synthesis, power and
-  layout runs on the other six cores, it had not finished after 140 minutes, when it was stopped.
-  By then lint, elab, every bench build, every planted fault,
-  the 32-node torus rows and 11 of the 17 proof targets (the starvation bound proof in 54
-  minutes) had passed, no test had failed, and top-level rows were still running. On `e17ea2c` the
-  same run took 131 minutes (330 passed, 1 failed): lint 1 minute, elab 1, the 17 proof targets
-  34 core-minutes (the starvation bound proof 19), the 18 bench builds 105 minutes of holding
-  one or two cores (9-node torus 16, 32-node torus 31, top 16 and 10, router 10, router with
-  assertions 8), the 265 tests 80 core-minutes, the 30 planted faults 41 and coverage 4 seconds.
-  The CI run that landed `e6c1a5d` passed in 44 minutes on its own machine.
+- `.ci/run` does not yet fit a two-core machine with every row passing. A trial built every
+  bench with `--unroll-count 4`, the benches other than the torus at `-O1` instead of `-O0`, and
+  the file holding a test's own sequence (an initial block with its tasks inlined, 130,000
+  lines in the torus bench) at `-O0`. On a clean clone with an empty HOME under `taskset -c 2,3`,
+  with the registered switch bid of this design, `.ci/run` then took 78 minutes (4,694 s: builds
+  3,390 s, tests 2,641 s, lint, elab and proofs 2,255 s and planted faults 1,081 s of holding
+  cores), against more than 140 minutes before. Each change kept the output of the rows it was
+  measured on (`router_throughput` 53 to 14 CPU s, `top_node_reset` 94 to 26.5 CPU s, the torus
+  test process 782 to 53 CPU s to compile). But `csr_first_cycle` and `pwr_unit_random` failed
+  in that run and in the same run without the switch allocator change (`csr_first_cycle`: 283
+  addresses held a value before the reset in traffic, fewer than it requires; `pwr_unit_random`:
+  port 0 never gated, no requests on it). Both rows depend on the random initial state and
+  stimulus, which the new build options change. Why was not traced in time, so the options did
+  not land, and CI runs with the options of the run of `78cd2ad` below.
+- On a clean clone of `78cd2ad` with an empty HOME under `taskset -c 0,1`, beside synthesis,
+  power and layout runs on the other six cores, `.ci/run` had not finished after 140 minutes,
+  when it was stopped, with no test failed. On `e17ea2c` the same run took 131 minutes.
 - The work of `.ci/run` was cut as below on `e6c1a5d`.
   Each change was measured on the item it targets, in CPU seconds, because the shared machine
   ran several other jobs and its wall-clock times were three to four times the CPU times. The
