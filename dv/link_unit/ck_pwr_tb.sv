@@ -52,23 +52,32 @@ module ck_pwr_tb;
   endfunction
 
   task automatic drive();
+    logic         [NUM_PORTS-1:0] demand;
+    logic         [NUM_PORTS-1:0] empty;
+    ck_link_pwr_t [NUM_LINKS-1:0] links;
+    demand = out_demand;
+    empty  = in_empty;
+    links  = link_pwr;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (quiet_left[p] == 0) begin
         if ($urandom_range(3, 0) == 0) quiet_left[p] = $urandom_range(60, 1);
-        out_demand[p] <= $urandom_range(1, 0);
-        in_empty[p]   <= $urandom_range(1, 0);
+        demand[p] = $urandom_range(1, 0);
+        empty[p]  = $urandom_range(1, 0);
       end else begin
         quiet_left[p]--;
-        out_demand[p] <= $urandom_range(300, 0) == 0;
-        in_empty[p]   <= $urandom_range(300, 0) != 0;
+        demand[p] = $urandom_range(300, 0) == 0;
+        empty[p]  = $urandom_range(300, 0) != 0;
       end
     end
     for (int l = 0; l < NUM_LINKS; l++) begin
-      link_pwr[l].state      <= next_link_state(link_pwr[l].state);
-      link_pwr[l].idle       <= $urandom_range(50, 0) != 0;
-      link_pwr[l].refused    <= $urandom_range(200, 0) == 0;
-      link_pwr[l].wake_error <= $urandom_range(500, 0) == 0;
+      links[l].state      = next_link_state(link_pwr[l].state);
+      links[l].idle       = $urandom_range(50, 0) != 0;
+      links[l].refused    = $urandom_range(200, 0) == 0;
+      links[l].wake_error = $urandom_range(500, 0) == 0;
     end
+    out_demand <= demand;
+    in_empty   <= empty;
+    link_pwr   <= links;
     if (ni_quiet_left == 0) begin
       if ($urandom_range(3, 0) == 0) ni_quiet_left = $urandom_range(80, 1);
       inject_idle <= $urandom_range(1, 0);
