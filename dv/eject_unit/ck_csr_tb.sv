@@ -165,12 +165,18 @@ module ck_csr_tb;
     forever begin
       @(posedge clk);
       if (traffic_on) begin
-        ck_eject_evt_t eject;
-        for (int l = 0; l < NUM_LINKS; l++) link_evt[l] <= ck_link_evt_t'($urandom);
+        ck_link_evt_t   [NUM_LINKS-1:0] links;
+        ck_router_evt_t [NUM_PORTS-1:0] routers;
+        ck_pwr_evt_t    [NUM_PORTS-1:0] pwrs;
+        ck_eject_evt_t                  eject;
+        for (int l = 0; l < NUM_LINKS; l++) links[l] = ck_link_evt_t'($urandom);
         for (int p = 0; p < NUM_PORTS; p++) begin
-          router_evt[p] <= ck_router_evt_t'($urandom);
-          pwr_evt[p] <= ck_pwr_evt_t'($urandom);
+          routers[p] = ck_router_evt_t'($urandom);
+          pwrs[p]    = ck_pwr_evt_t'($urandom);
         end
+        link_evt   <= links;
+        router_evt <= routers;
+        pwr_evt    <= pwrs;
         inject_evt <= ck_inject_evt_t'($urandom);
         eject = ck_eject_evt_t'($urandom);
         if (eject.pkt_ejected == 2'd3) eject.pkt_ejected = 2'd2;
