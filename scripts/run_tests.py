@@ -24,15 +24,22 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique", "-O2", "--verilate-jobs", "1",
     # One object per generated file, so a planted fault recompiles only the files it changes
     "--output-groups", "0",
+    # Loops of more than four turns stay loops: the C++ of the router bench shrank from 74 to
+    # 40 MB, it compiled in 40 % less time and ran its throughput test 10 % faster. Verilator
+    # 5.052 keeps only the last turn's write when such a loop in an initial block, or in a task
+    # or always block that waits, assigns parts of one packed variable with <=. The benches
+    # build such a value in a local variable and assign it whole.
+    "--unroll-count", "4",
 ]
 # Every bench is built once with coverage and the cover points of the test plan, and make test,
 # make coverage and the planted faults all use that build. The hierarchical torus builds are the
 # exception: with coverage one took over 16 minutes on two cores without finishing.
 COVERAGE = ["--coverage-line", "--coverage-user", "-f", "dv/cover/cover.f"]
-# The testbenches' timing processes become single functions of 100,000 lines or more,
-# which gcc takes over half an hour to optimize, so the C++ is built without optimization
-# unless a folder's build.flags asks for it (its -MAKEFLAGS come later and win).
-MAKE_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+# The model and the runtime are built at -O1, and code that runs once (Verilator's slow files
+# and the long test processes below) at -O0. A folder's build.flags may ask for more (its
+# -MAKEFLAGS come later and win). At -O1 the router bench ran router_throughput in 14 CPU s
+# against 53 s at -O0, for 40 s more of compiling.
+MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 DURATIONS = os.path.join(ROOT, "build", "sim", "durations.json")
 # The durations of a two-core CI run, copied from build/sim/durations.json, so that a fresh clone
 # also starts its longest work first
@@ -215,6 +222,47 @@ def reuse_objects(base, obj):
     return copied
 
 
+# A test's own sequence, an initial block with its tasks inlined, becomes one coroutine of up to
+# 130,000 lines (the torus bench's), which gcc took 780 CPU s to compile at -O2 against 53 s at
+# -O0. The file that holds it is compiled without optimization, which cost the torus row
+# torus_432_load_short about a tenth more run time.
+LONG_PROCESS_LINES = 20000
+
+
+def long_process_files(obj, top):
+    """The generated files of the top model whose initial-block coroutine is longer than
+    LONG_PROCESS_LINES."""
+    found = []
+    for name in sorted(os.listdir(obj)):
+        if not (name.startswith(f"V{top}") and name.endswith(".cpp")):
+            continue
+        start = None
+        longest = 0
+        with open(os.path.join(obj, name)) as handle:
+            for number, line in enumerate(handle):
+                if line.startswith("VlCoroutine ") and "_eval_initial__" in line:
+                    start = number
+                elif line.startswith("}") and start is not None:
+                    longest = max(longest, number - start)
+                    start = None
+        if longest > LONG_PROCESS_LINES:
+            found.append(name)
+    return found
+
+
+def deoptimize_long_processes(obj, top):
+    """Appends to the top model's makefile a rule that compiles each long test process at -O0,
+    with the plain header in place of the precompiled one built for the other options."""
+    names = long_process_files(obj, top)
+    if names:
+        with open(os.path.join(obj, f"V{top}.mk"), "a") as handle:
+            for name in names:
+                target = name[:-4] + ".o"
+                handle.write(f"{target}: override OPT_FAST := -O0\n"
+                             f"{target}: override VK_PCH_I_FAST := -include V{top}__pch.h\n")
+    return names
+
+
 def build(cores, root, bench, base=None, priority=0.0):
     """Verilate and compile one testbench under root; returns the binary or None, a log and
     the seconds spent building, not counting the wait for cores.
@@ -226,15 +274,10 @@ def build(cores, root, bench, base=None, priority=0.0):
     shutil.rmtree(obj, ignore_errors=True)
     os.makedirs(obj)
     flags, make, _ = bench_flags(root, bench)
-    # -TOPFLAGS "..." of build.flags go to the top model alone, not to its hierarchical blocks.
-    top_only = [flag for index, flag in enumerate(flags[1:])
-                if flags[index] == "-TOPFLAGS" for flag in shlex.split(flag)]
-    flags = [flag for index, flag in enumerate(flags)
-             if flag != "-TOPFLAGS" and (index == 0 or flags[index - 1] != "-TOPFLAGS")]
     jobs = max(2, cores.count // 2)
     coverage = [] if "--hierarchical" in flags else COVERAGE
     verilate = ["verilator", *VERILATOR_FLAGS, "-MAKEFLAGS", " ".join(MAKE_FLAGS), *flags,
-                *([] if "--hierarchical" in flags else top_only), "--top-module", top,
+                "--top-module", top,
                 "-f", filelist, *coverage, "--Mdir", obj, "-o", "sim"]
     log = os.path.join(obj, "build.log")
     busy = 0.0
@@ -253,12 +296,11 @@ def build(cores, root, bench, base=None, priority=0.0):
                 begin = time.time()
                 result = subprocess.run(verilate, cwd=root, stdout=handle,
                                         stderr=subprocess.STDOUT)
-                if result.returncode == 0 and top_only:
-                    with open(os.path.join(obj, f"V{top}__hierMkArgs.f"), "a") as args:
-                        args.write("".join(f"{shlex.quote(flag)}\n" for flag in top_only))
                 for step in (["-j", "1", "hier_verilation"], ["-j", str(jobs), "hier_build"]):
                     if result.returncode != 0:
                         break
+                    if step[-1] == "hier_build":
+                        handle.write(f"compiled at -O0: {deoptimize_long_processes(obj, top)}\n")
                     handle.flush()
                     result = subprocess.run(hier + step, cwd=root, stdout=handle,
                                             stderr=subprocess.STDOUT)
@@ -270,6 +312,7 @@ def build(cores, root, bench, base=None, priority=0.0):
                                         stderr=subprocess.STDOUT)
                 busy += time.time() - begin
             if result.returncode == 0:
+                handle.write(f"compiled at -O0: {deoptimize_long_processes(obj, top)}\n")
                 if base:
                     handle.write(f"reused {reuse_objects(base, obj)} objects of {base}\n")
                     handle.flush()
