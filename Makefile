@@ -6,6 +6,8 @@ FILELIST := rtl/ck_icn.f
 BUILD := build
 TESTS ?=
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) rtl/lint_waivers.vlt -f $(FILELIST)
+# Layout tops at reduced sizes, linted and elaborated with the block
+REDUCED_TOPS := ck_inject_reduced ck_eject_reduced ck_csr_reduced ck_vcalloc_reduced
 
 .PHONY: all lint test coverage elab formal formal-targets mutants mutants-draw model synth power pnr gate gate-test gate-reset torus clean
 
@@ -18,6 +20,14 @@ lint:
 	$(VERILATOR_LINT) -DCK_ASAP7_MACROS -DCK_ASAP7_CELLS --bbox-unsup syn/asap7_blackbox.sv
 	slang --top $(TOP) -f $(FILELIST) --error-limit 20 -Wunassigned-variable -Werror
 	slang --top $(TOP) -f $(FILELIST) -DCK_ASAP7_MACROS -DCK_ASAP7_CELLS syn/asap7_blackbox.sv --error-limit 20 -Werror
+	set -e; for top in $(REDUCED_TOPS); do \
+	  verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt syn/pnr_reduced.vlt -f $(FILELIST) syn/pnr_reduced.sv; \
+	  verilator --lint-only -Wall --top-module $$top rtl/lint_waivers.vlt syn/pnr_reduced.vlt -f $(FILELIST) \
+	    -DCK_ASAP7_MACROS -DCK_ASAP7_CELLS --bbox-unsup syn/asap7_blackbox.sv syn/pnr_reduced.sv; \
+	  slang --top $$top -f $(FILELIST) syn/pnr_reduced.sv --error-limit 20 -Wunassigned-variable -Werror; \
+	  slang --top $$top -f $(FILELIST) -DCK_ASAP7_MACROS -DCK_ASAP7_CELLS syn/asap7_blackbox.sv syn/pnr_reduced.sv \
+	    --error-limit 20 -Werror; \
+	done
 
 # TEST
 test:
@@ -32,8 +42,10 @@ coverage:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/yosys_reduced.log -s syn/elab_reduced.ys
 	@# The slang front end ties an undriven net to x, so such a tie is an undriven net.
-	@! grep -nE "^  connect \\S+ .*[0-9]+'[01]*x" $(BUILD)/elab/ck_icn.il || (echo "elab: undriven nets above"; false)
+	@! grep -nE "^  connect \\S+ .*[0-9]+'[01]*x" $(BUILD)/elab/ck_icn.il $(REDUCED_TOPS:%=$(BUILD)/elab/%.il) \
+	  || (echo "elab: undriven nets above"; false)
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # MUTANTS

@@ -387,6 +387,28 @@ exercise each structure, and we note what does not scale:
   the unit. Synthesized hierarchically, the top keeps all of ``ck_vcalloc`` (79,371 cells),
   because constants do not cross a kept module boundary.
 
+``make lint`` and ``make elab`` check every top as they check the block. The lint of a top adds
+the waivers of ``syn/pnr_reduced.vlt``, because at a reduced size the connection and tracker
+indexes keep their full-size widths and Verilator reports the upper bits, which select nothing.
+The three tops with a configuration of their own take it from constants of ``ck_reduced_pkg``
+(``CK_INJECT_REDUCED_CFG``, ``CK_EJECT_REDUCED_CFG`` and ``CK_CSR_REDUCED_CFG``). Each unit bench
+takes its top's constant when ``CK_REDUCED`` is defined, as its file list ``tb_reduced.f`` (or
+``csr_tb_reduced.f``) does, and runs one test at that size:
+
+==================  ==============================  ==================================================
+top                 test                            what it runs at the reduced size
+==================  ==============================  ==================================================
+ck_inject_reduced   ``inject_unit_reduced_random``  300 random messages on three send connections, the
+                                                    fourth disabled
+ck_eject_reduced    ``eject_unit_reduced_nack``     the tracker of 64 entries filled, and 20 more
+                                                    messages refused or placed
+ck_csr_reduced      ``csr_reduced_first_cycle``     the first access after reset to every counter and
+                                                    to every entry of both tables
+==================  ==============================  ==================================================
+
+``ck_vcalloc_reduced`` keeps the default configuration, which the allocator bench
+(``dv/router_alloc``) tests, but its tie-off of input ports 1 to 7 is not simulated.
+
 The runs were made one at a time on two cores, beside two other layouts, on a machine loaded
 to about twice its eight cores. Cells and area are counted as in the table of full-size units
 above, and slack is in picoseconds.

@@ -21,6 +21,32 @@ package ck_reduced_pkg;
     return cfg;
   endfunction
 
+  // Configurations of the tops and of their unit benches
+  localparam ck_cfg_t CK_INJECT_REDUCED_CFG = ck_reduced_cfg(
+      .send_conns(4),
+      .recv_conns(64),
+      .tracker_entries(256),
+      .xfer_entries(4),
+      .cmd_queue_depth(2),
+      .axi_max_writes(8)
+  );
+  localparam ck_cfg_t CK_EJECT_REDUCED_CFG = ck_reduced_cfg(
+      .send_conns(64),
+      .recv_conns(4),
+      .tracker_entries(64),
+      .xfer_entries(64),
+      .cmd_queue_depth(8),
+      .axi_max_writes(4)
+  );
+  localparam ck_cfg_t CK_CSR_REDUCED_CFG = ck_reduced_cfg(
+      .send_conns(4),
+      .recv_conns(4),
+      .tracker_entries(256),
+      .xfer_entries(64),
+      .cmd_queue_depth(8),
+      .axi_max_writes(8)
+  );
+
 endpackage
 
 // INJECTION SIDE
@@ -31,14 +57,7 @@ module ck_inject_reduced
   import ck_pkg::*;
   import ck_reduced_pkg::*;
 #(
-    localparam ck_cfg_t CFG = ck_reduced_cfg(
-        .send_conns(4),
-        .recv_conns(64),
-        .tracker_entries(256),
-        .xfer_entries(4),
-        .cmd_queue_depth(2),
-        .axi_max_writes(8)
-    )
+    localparam ck_cfg_t CFG = CK_INJECT_REDUCED_CFG
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -110,14 +129,7 @@ module ck_eject_reduced
   import ck_pkg::*;
   import ck_reduced_pkg::*;
 #(
-    localparam ck_cfg_t CFG = ck_reduced_cfg(
-        .send_conns(64),
-        .recv_conns(4),
-        .tracker_entries(64),
-        .xfer_entries(64),
-        .cmd_queue_depth(8),
-        .axi_max_writes(4)
-    )
+    localparam ck_cfg_t CFG = CK_EJECT_REDUCED_CFG
 ) (
     input  logic                                                             clk,
     input  logic                                                             rst_n,
@@ -189,14 +201,7 @@ module ck_csr_reduced
   import ck_pkg::*;
   import ck_reduced_pkg::*;
 #(
-    localparam ck_cfg_t CFG = ck_reduced_cfg(
-        .send_conns(4),
-        .recv_conns(4),
-        .tracker_entries(256),
-        .xfer_entries(64),
-        .cmd_queue_depth(8),
-        .axi_max_writes(8)
-    )
+    localparam ck_cfg_t CFG = CK_CSR_REDUCED_CFG
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,

@@ -2,7 +2,11 @@
 module ck_csr_tb;
   import ck_pkg::*;
 
+`ifdef CK_REDUCED
+  localparam ck_cfg_t CFG = ck_reduced_pkg::CK_CSR_REDUCED_CFG;
+`else
   localparam ck_cfg_t CFG = CK_CFG_DEFAULT;
+`endif
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -149,10 +153,14 @@ module ck_csr_tb;
     for (int p = 0; p < NUM_PORTS; p++)
       for (int c = 0; c < 3; c++) first_addresses.push_back(16'hC00 + 16'(16 * p + 4 * c));
     for (int i = 0; i < 64; i++) begin
-      first_addresses.push_back(16'h100 + 16'(8 * i));
-      first_addresses.push_back(16'h104 + 16'(8 * i));
-      first_addresses.push_back(16'h300 + 16'(8 * i));
-      first_addresses.push_back(16'h304 + 16'(8 * i));
+      if (i < CFG.send_conns) begin
+        first_addresses.push_back(16'h100 + 16'(8 * i));
+        first_addresses.push_back(16'h104 + 16'(8 * i));
+      end
+      if (i < CFG.recv_conns) begin
+        first_addresses.push_back(16'h300 + 16'(8 * i));
+        first_addresses.push_back(16'h304 + 16'(8 * i));
+      end
     end
   endfunction
 

@@ -2,7 +2,11 @@
 module ck_eject_tb;
   import ck_pkg::*;
 
+`ifdef CK_REDUCED
+  localparam ck_cfg_t CFG = ck_reduced_pkg::CK_EJECT_REDUCED_CFG;
+`else
   localparam ck_cfg_t CFG = CK_CFG_DEFAULT;
+`endif
   localparam int NCONN = CFG.recv_conns;
   localparam int WATCHDOG = 400_000;
   localparam int CPL_DELAY = 5;  // expiry to completion taken, port ready, nothing else waiting

@@ -4,8 +4,12 @@ module ck_inject_tb;
 
   timeunit 1ns; timeprecision 100ps;
 
+`ifdef CK_REDUCED
+  localparam ck_cfg_t CFG = ck_reduced_pkg::CK_INJECT_REDUCED_CFG;
+`else
   localparam ck_cfg_t CFG = CK_CFG_DEFAULT;
-  localparam int unsigned CONNS_USED = 8;
+`endif
+  localparam int unsigned CONNS_USED = CFG.send_conns < 8 ? CFG.send_conns : 8;
   localparam int unsigned MAX_CYCLES = 400000;
 
   // SETTINGS
