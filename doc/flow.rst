@@ -693,8 +693,17 @@ for example:
    -O3
    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 
-Without one, the C++ is built at ``-O0``, because gcc takes too long to optimize the timing
-processes of the testbenches.
+Without one, the C++ is built at ``-O1``, with Verilator's run-once code at ``-O0``. The file
+that holds a test's own sequence is also compiled at ``-O0`` when its initial-block coroutine is
+longer than 20,000 lines, because gcc takes minutes to optimize such a function and it runs only
+a few steps a cycle. Every bench is verilated with ``--unroll-count 4``, so loops of more than
+four turns stay loops.
+
+Verilator 5.052 miscompiles one construct that this makes more likely. In an initial block, or a
+task or always block that waits, a loop that is not unrolled and assigns parts of one packed
+variable with ``<=`` keeps only the last turn's write. The benches build such a value in a local
+variable and assign it whole. The same loop in an ``always_ff`` or an ``always @(posedge clk)``
+block that never waits is compiled correctly, so the RTL is not affected.
 
 The top bench's ``build.flags`` turns off Verilator's gate dedupe (``-fno-dedup``). Every test
 task is inlined into the one initial block that dispatches the tests, which becomes a single

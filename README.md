@@ -112,9 +112,9 @@ lays out one unit at a time. What is missing or missed is under Known issues.
 | `.ci/run` | lint, elab, test, coverage, formal and mutants on one pool of cores, ending with `N passed, N failed`; a missing target or summary is a failure |
 
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, OpenROAD flow scripts with
-OpenSTA, Python 3 and rumur. The torus testbench is built with C++ optimization and one Verilator
-thread (`dv/torus/build.flags`), the other testbenches without optimization, because their
-timing processes take gcc too long to optimize. One 32-node torus build serves every torus row,
+OpenSTA, Python 3 and rumur. The torus testbench is built at `-O2` with one Verilator thread
+(`dv/torus/build.flags`), the other testbenches at `-O1`, with each test's long sequence
+process at `-O0` because gcc takes too long to optimize it. One 32-node torus build serves every torus row,
 and nodes beyond the torus of a row get no clock. The router, eject and link unit benches are
 built with the assertions of `dv/formal` bound in, and the assertion rows share those builds.
 
@@ -140,8 +140,8 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 66.1, 67.1 and 66.4 % of bisection capacity at full offered load, 55.0 % at all three seeds with 55 % offered; no loss, duplication, reordering or illegal route (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 2.0 %: 48.1 % without and 47.2 % with errors (100,000-cycle windows, same seed, 85 words with injected errors, 2,322 words replayed) | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +329.4 ps (705,398 cells, 151,443 um2) on `78cd2ad`, the RTL before the registered switch bid of `ck_swalloc` | `make synth` |
-| idle power over power under load | at most 10 % | 14.2 % (38.18 mW load, 5.41 mW idle), on `78cd2ad`, the RTL before the registered switch bid of `ck_swalloc` | `make power` |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +352.3 ps (706,629 cells, 151,379 um2) on `b054d32`, whose RTL lands | `make synth` |
+| idle power over power under load | at most 10 % | 14.1 % on `b054d32`, whose RTL lands (14.2 % on `78cd2ad`, 38.18 mW load, 5.41 mW idle) | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.32 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 97.9 % of lines (2,850 of 2,911), 97.8 % of branches (1,023 of 1,046), 253 runs, on `f9988f9` | `make coverage` |
