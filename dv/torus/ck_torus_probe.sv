@@ -46,6 +46,18 @@ package ck_torus_probe_pkg;
     NODE_COUNTERS
   } ck_probe_node_e;
 
+  // Per torus link. Taken and returned count at the output that feeds the link, the others at
+  // the input it feeds. The held counts sum packets once a cycle.
+  typedef enum int unsigned {
+    LINK_TAKEN,         // credits taken by grants and holds
+    LINK_RETURNED,      // credits returned by the partner
+    LINK_ARRIVED,       // headers written into the input buffer
+    LINK_FREED,         // packets freed by the input buffer
+    LINK_HELD_NO_VC,    // packets of VCs whose head has no output VC
+    LINK_HELD_BLOCKED,  // packets of VCs whose head waits on an output joined or held
+    LINK_COUNTERS
+  } ck_probe_link_e;
+
   localparam int unsigned PROBE_COUNT_W = 32;
 
   // A waiting cycle blamed on joined outputs is shared between the outputs wanted, in units of
@@ -56,11 +68,12 @@ package ck_torus_probe_pkg;
 
   typedef struct packed {
     logic [NUM_LINKS-1:0][NUM_VCS-1:0] credit_wait;  // per output link, VCs heads wait on
-    logic [NUM_LINKS-1:0][7:0] held_flits;  // per input link, written and not read
-    logic [NUM_LINKS-1:0][7:0] used_slots;  // per input link, packets held
+    logic [NUM_LINKS-1:0][15:0] held_flits;  // per input link, written and not read
+    logic [NUM_LINKS-1:0][15:0] used_slots;  // per input link, packets held
     ck_probe_count_t [NUM_PORTS-1:0][IN_COUNTERS-1:0] port;
     ck_probe_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] joined_to;  // [input][output wanted]
     ck_probe_count_t [NODE_COUNTERS-1:0] node;
+    ck_probe_count_t [NUM_LINKS-1:0][LINK_COUNTERS-1:0] link;
   } ck_probe_t;
 endpackage
 
@@ -82,6 +95,9 @@ module ck_torus_probe
     input  logic             [NUM_PORTS-1:0]                   in_busy,
     input  logic             [NUM_PORTS-1:0]                   in_last,
     input  logic             [NUM_PORTS-1:0]                   in_valid,
+    input  ck_flit_t         [NUM_PORTS-1:0]                   in_flit,
+    input  logic             [NUM_PORTS-1:0]                   in_free,
+    input  logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] out_credit,
     input  logic             [NUM_PORTS-1:0]                   read_valid,
     input  logic             [NUM_PORTS-1:0]                   out_valid,
     input  logic             [NUM_PORTS-1:0]                   out_ready,
@@ -261,11 +277,26 @@ module ck_torus_probe
           end
         end
         if (p < NUM_LINKS) begin
-          logic [7:0] slots;
+          logic [15:0] slots;
           slots = '0;
-          for (int vc = 0; vc < NUM_VCS; vc++) slots += 8'(occupancy[p][vc]);
+          for (int vc = 0; vc < NUM_VCS; vc++) slots += 16'(occupancy[p][vc]);
           next.used_slots[p] = slots;
-          next.held_flits[p] = probe.held_flits[p] + 8'(in_valid[p]) - 8'(read_valid[p]);
+          next.held_flits[p] = probe.held_flits[p] + 16'(in_valid[p]) - 16'(read_valid[p]);
+        end
+      end
+
+      // CREDITS OF EACH LINK
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        next.link[l][LINK_TAKEN] += 32'(take[l].valid);
+        for (int vc = 0; vc < NUM_VCS; vc++) next.link[l][LINK_RETURNED] += 32'(out_credit[l][vc]);
+        next.link[l][LINK_ARRIVED] += 32'(in_valid[l] && in_flit[l].head);
+        next.link[l][LINK_FREED] += 32'(in_free[l]);
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          if (!bid[l][vc][0].valid) continue;
+          if (!req[l][vc][0].valid) next.link[l][LINK_HELD_NO_VC] += 32'(occupancy[l][vc]);
+          else if ((out_joined[req[l][vc][0].out_port] || out_held[req[l][vc][0].out_port])
+                   && !(grant[l].valid && grant[l].in_vc == ck_vc_t'(vc)))
+            next.link[l][LINK_HELD_BLOCKED] += 32'(occupancy[l][vc]);
         end
       end
 
@@ -325,6 +356,9 @@ bind ck_icn ck_torus_probe #(
     .in_busy       (u_router.in_busy),
     .in_last       (u_router.in_last),
     .in_valid      (u_router.in_valid),
+    .in_flit       (in_flit),
+    .in_free       (in_free_valid),
+    .out_credit    (out_credit),
     .read_valid    (u_router.read_valid),
     .out_valid     (out_valid),
     .out_ready     (out_ready),

@@ -76,6 +76,16 @@ module ck_torus_tb;
   bit breakdown;
   ck_probe_t probes[NODES];
   longint unsigned credit_waits[NUM_LINKS][3];  // VC-cycles: all, room downstream, slots full too
+  typedef enum int unsigned {
+    PLACE_WIRE,    // taken, header not yet in the input buffer
+    PLACE_BUFFER,  // in the input buffer
+    PLACE_BACK,    // freed, not yet returned upstream
+    PLACE_IDLE,    // returned, not taken again
+    CREDIT_PLACES
+  } ck_credit_place_e;
+  longint unsigned credit_place[NUM_LINKS][CREDIT_PLACES];  // credit-cycles per input link
+  ck_probe_count_t [NUM_LINKS-1:0][LINK_COUNTERS-1:0] credit_base[NODES];
+  int unsigned credit_faults;
 
   // CLOCK AND WATCHDOGS
   initial begin
@@ -308,8 +318,51 @@ module ck_torus_tb;
           credit_waits[l][0] += waits;
           if (free_flits >= MAX_PKT_FLITS) begin
             credit_waits[l][1] += waits;
-            if (probes[partner].used_slots[l^1] >= 8'(CK_CFG_DEFAULT.ibuf_credits))
+            if (probes[partner].used_slots[l^1] >= 16'(CK_CFG_DEFAULT.ibuf_credits))
               credit_waits[l][2] += waits;
+          end
+        end
+      end
+    end
+  end
+
+  // WHERE EACH LINK'S CREDITS ARE
+  // Every packet credit of a link input is in one place: taken and on its way (router output,
+  // link, PHY), in the input buffer, freed and on its way back, or idle at the upstream output.
+  // Each place is the difference of two event counts since the network was last quiet, so only
+  // levels are summed, and only inside a measured window.
+  function automatic void mark_credits_quiet();
+    for (int n = 0; n < N; n++) credit_base[n] = probes[n].link;
+  endfunction
+
+  always @(posedge clk) begin
+    if (breakdown && model != null && model.measuring) begin
+      for (int n = 0; n < N; n++) begin
+        for (int p = 0; p < NUM_LINKS; p++) begin
+          int unsigned up;
+          int level[CREDIT_PLACES];
+          int taken;
+          int returned;
+          int arrived;
+          int freed;
+          if (!links_used[p]) continue;
+          up = p % 2 == 0 ? plus_of[n][p/2] : minus_of[n][p/2];
+          taken = int'(probes[up].link[p^1][LINK_TAKEN] - credit_base[up][p^1][LINK_TAKEN]);
+          returned = int'(probes[up].link[p^1][LINK_RETURNED] - credit_base[up][p^1][LINK_RETURNED]);
+          arrived = int'(probes[n].link[p][LINK_ARRIVED] - credit_base[n][p][LINK_ARRIVED]);
+          freed = int'(probes[n].link[p][LINK_FREED] - credit_base[n][p][LINK_FREED]);
+          level[PLACE_WIRE] = taken - arrived;
+          level[PLACE_BUFFER] = arrived - freed;
+          level[PLACE_BACK] = freed - returned;
+          level[PLACE_IDLE] = int'(CK_CFG_DEFAULT.ibuf_credits) - (taken - returned);
+          foreach (level[k]) begin
+            if (level[k] < 0 || level[k] > int'(CK_CFG_DEFAULT.ibuf_credits)) begin
+              if (credit_faults++ < 5)
+                fail($sformatf("credit count of node %0d input %0d: %0d taken, %0d arrived, %0d freed, %0d returned",
+                               n, p, taken, arrived, freed, returned));
+              break;
+            end
+            credit_place[p][k] += longint'(level[k]);
           end
         end
       end
@@ -563,6 +616,8 @@ module ck_torus_tb;
     adaptive = $test$plusargs("adaptive");
     breakdown = $test$plusargs("breakdown");
     credit_waits = '{default: 0};
+    credit_place = '{default: 0};
+    credit_faults = 0;
     phy_error_one_in = 0;
     void'($urandom(seed));
     wall_start = wall_clock();

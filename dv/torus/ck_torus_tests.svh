@@ -112,6 +112,7 @@ typedef struct {
   longint unsigned cycle;
   ck_probe_t probe[NODES];
   longint unsigned credit[NUM_LINKS][3];
+  longint unsigned place[NUM_LINKS][CREDIT_PLACES];
 } ck_torus_sample_t;
 
 task automatic sample(output ck_torus_sample_t snap);
@@ -125,6 +126,7 @@ task automatic sample(output ck_torus_sample_t snap);
   snap.host = host_activity;
   snap.probe = probes;
   snap.credit = credit_waits;
+  snap.place = credit_place;
   for (int n = 0; n < N; n++) begin
     for (int l = 0; l < NUM_LINKS; l++) snap.link_flits[n][l] = monitors[n*NUM_LINKS+l].flits;
   end
@@ -279,6 +281,43 @@ function automatic void breakdown_report(input ck_torus_sample_t first,
              waits == 0.0 ? 0.0 : 100.0 * room / waits, waits == 0.0 ? 0.0 : 100.0 * full / waits);
   end
 
+  // Where the credits of each link input are. By Little's law the mean wait from a free to the
+  // next take upstream is the mean of freed credits not yet taken over the take rate, which is
+  // the wait of each freed credit when takes use freed credits in the order they were freed.
+  $display("packet credits per link input, mean over nodes and cycles: taken and on the wire, in the input buffer (of which behind a head without output VC, behind a head whose output is joined or held elsewhere), freed and on the way back, idle upstream; mean cycles from a free to its return upstream, from a return to the next take, from a free to the next take");
+  $display("  port   wire  buffer  no-VC  blocked   back   idle   total   return  idle-wait  free-to-take");
+  for (int p = 0; p < NUM_LINKS; p++) begin
+    real value[CREDIT_PLACES];
+    real no_vc;
+    real blocked;
+    real takes;
+    real frees;
+    if (!links_used[p]) continue;
+    foreach (value[k]) value[k] = real'(last.place[p][k] - first.place[p][k]) / real'(N) / cycles;
+    no_vc = 0.0;
+    blocked = 0.0;
+    takes = 0.0;
+    frees = 0.0;
+    for (int n = 0; n < N; n++) begin
+      int unsigned up;
+      up = p % 2 == 0 ? plus_of[n][p/2] : minus_of[n][p/2];
+      no_vc += real'(32'(last.probe[n].link[p][LINK_HELD_NO_VC] - first.probe[n].link[p][LINK_HELD_NO_VC]));
+      blocked += real'(32'(last.probe[n].link[p][LINK_HELD_BLOCKED]
+          - first.probe[n].link[p][LINK_HELD_BLOCKED]));
+      frees += real'(32'(last.probe[n].link[p][LINK_FREED] - first.probe[n].link[p][LINK_FREED]));
+      takes += real'(32'(last.probe[up].link[p^1][LINK_TAKEN] - first.probe[up].link[p^1][LINK_TAKEN]));
+    end
+    takes = takes / real'(N) / cycles;
+    frees = frees / real'(N) / cycles;
+    $display("  %-4s %6.2f %7.2f %6.2f %8.2f %6.2f %6.2f %7.2f %8.1f %10.1f %13.1f", names[p],
+             value[PLACE_WIRE], value[PLACE_BUFFER], no_vc / real'(N) / cycles,
+             blocked / real'(N) / cycles, value[PLACE_BACK], value[PLACE_IDLE],
+             value[PLACE_WIRE] + value[PLACE_BUFFER] + value[PLACE_BACK] + value[PLACE_IDLE],
+             frees == 0.0 ? 0.0 : value[PLACE_BACK] / frees,
+             takes == 0.0 ? 0.0 : value[PLACE_IDLE] / takes,
+             takes == 0.0 ? 0.0 : (value[PLACE_BACK] + value[PLACE_IDLE]) / takes);
+  end
+
   // Host side per node
   $display("per node: injected flits per cycle, AXI read beats %%, no read out %%, reads at limit %%, command head waiting on window, host room, message table %%, rendezvous waiting for CTS, NACKs sent, packet waiting on host input credit %%, adaptive hops dropped to escape %%");
   begin
@@ -382,6 +421,7 @@ task automatic test_load();
   int unsigned baseline_cycles;
   string verdict;
   if (!$value$plusargs("baseline=%d", baseline_cycles)) baseline_cycles = window_cycles / 2;
+  mark_credits_quiet();
   env_h.traffic = TRAFFIC_LOAD;
   $display("offered load %s, bisection %0d channels each way, saturation %0.3f flits per cycle per node",
            !env_h.offer_limited ? "full" :
