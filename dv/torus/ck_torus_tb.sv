@@ -84,6 +84,7 @@ module ck_torus_tb;
     CREDIT_PLACES
   } ck_credit_place_e;
   longint unsigned credit_place[NUM_LINKS][CREDIT_PLACES];  // credit-cycles per input link
+  longint unsigned credit_cycles;  // cycles summed into credit_place
   ck_probe_count_t [NUM_LINKS-1:0][LINK_COUNTERS-1:0] credit_base[NODES];
   int unsigned credit_faults;
 
@@ -337,6 +338,7 @@ module ck_torus_tb;
 
   always @(posedge clk) begin
     if (breakdown && model != null && model.measuring) begin
+      credit_cycles++;
       for (int n = 0; n < N; n++) begin
         for (int p = 0; p < NUM_LINKS; p++) begin
           int unsigned up;
@@ -617,6 +619,7 @@ module ck_torus_tb;
     breakdown = $test$plusargs("breakdown");
     credit_waits = '{default: 0};
     credit_place = '{default: 0};
+    credit_cycles = 0;
     credit_faults = 0;
     phy_error_one_in = 0;
     void'($urandom(seed));

@@ -113,6 +113,7 @@ typedef struct {
   ck_probe_t probe[NODES];
   longint unsigned credit[NUM_LINKS][3];
   longint unsigned place[NUM_LINKS][CREDIT_PLACES];
+  longint unsigned place_cycles;
 } ck_torus_sample_t;
 
 task automatic sample(output ck_torus_sample_t snap);
@@ -127,6 +128,7 @@ task automatic sample(output ck_torus_sample_t snap);
   snap.probe = probes;
   snap.credit = credit_waits;
   snap.place = credit_place;
+  snap.place_cycles = credit_cycles;
   for (int n = 0; n < N; n++) begin
     for (int l = 0; l < NUM_LINKS; l++) snap.link_flits[n][l] = monitors[n*NUM_LINKS+l].flits;
   end
@@ -293,7 +295,10 @@ function automatic void breakdown_report(input ck_torus_sample_t first,
     real takes;
     real frees;
     if (!links_used[p]) continue;
-    foreach (value[k]) value[k] = real'(last.place[p][k] - first.place[p][k]) / real'(N) / cycles;
+    // The places are summed only over the measured cycles, which exclude the counter reads
+    foreach (value[k])
+      value[k] = real'(last.place[p][k] - first.place[p][k]) / real'(N)
+          / real'(last.place_cycles - first.place_cycles);
     no_vc = 0.0;
     blocked = 0.0;
     takes = 0.0;
