@@ -233,7 +233,7 @@ module ck_torus_probe
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      probe <= '0;
+      probe <= ck_probe_t'(0);
       reads_out <= 0;
       sending <= '0;
     end else if (enabled) begin
