@@ -286,7 +286,7 @@ function automatic void breakdown_report(input ck_torus_sample_t first,
   // Where the credits of each link input are. By Little's law the mean wait from a free to the
   // next take upstream is the mean of freed credits not yet taken over the take rate, which is
   // the wait of each freed credit when takes use freed credits in the order they were freed.
-  $display("packet credits per link input, mean over nodes and cycles: taken and on the wire, in the input buffer (of which behind a head without output VC, behind a head whose output is joined or held elsewhere), freed and on the way back, idle upstream; mean cycles from a free to its return upstream, from a return to the next take, from a free to the next take");
+  $display("packet credits per link input, mean over nodes and cycles: taken and on the wire, in the input buffer (of which behind a head without output VC, behind a head whose output is joined or held), freed and on the way back, idle upstream; mean cycles from a free to its return upstream, from a return to the next take, from a free to the next take");
   $display("  port   wire  buffer  no-VC  blocked   back   idle   total   return  idle-wait  free-to-take");
   for (int p = 0; p < NUM_LINKS; p++) begin
     real value[CREDIT_PLACES];
