@@ -50,7 +50,7 @@ module ck_torus_dut
   );
 
 `ifdef CK_TORUS_DUMP
-  assign probe = '0;
+  assign probe = ck_probe_t'(0);
 `else
   assign probe = u_icn.u_probe.probe;
 `endif
