@@ -75,7 +75,7 @@ pnr:
 # netlist was synthesized for the default configuration, which dv/top/tb.f uses.
 # gate-reset resets the netlist of the whole block in Icarus from unknown state.
 GATE := $(BUILD)/gate
-GATE_UNITS ?= ck_pwr ck_obuf ck_xbar ck_swalloc ck_ibuf ck_link
+GATE_UNITS ?= ck_pwr ck_obuf ck_xbar ck_swalloc ck_ibuf ck_link ck_csr ck_vcalloc ck_eject ck_inject
 GATE_UNIT ?=
 GATE_LIST = $(or $(GATE_UNIT),$(GATE_UNITS))
 GATE_NETLIST ?= $(NETLIST)
@@ -91,9 +91,13 @@ GATE_SOURCES = $(if $(wildcard dv/gate/$*.sv),$(GATE)/$*/$*_rtl.sv dv/gate/$*.sv
 
 gate: gate-test gate-reset
 
+# The netlist is also the layout's synthesis result, so make must not delete it as an
+# intermediate file after the test.
 $(BUILD)/pnr/results/asap7/%/base/1_2_yosys.v:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
 	  UNIT=$* NUM_CORES=$(or $(NUM_CORES),2) synth
+
+.PRECIOUS: $(BUILD)/pnr/results/asap7/%/base/1_2_yosys.v
 
 # A unit passes only with a pass line of its own, and a unit without any line failed before its
 # build, in the synthesis or the copy of its netlist.
@@ -109,7 +113,9 @@ gate-test:
 	echo "gate-test results (unit, build s, run s, result):"; cat $(GATE)/results.txt; exit $$status
 
 # The platform's flop and clock gate models are replaced by dv/gate/asap7_seq_cells.v. The C++
-# is built at -O0 without tracing. A build or run stopped at its wall-clock limit fails.
+# is built at -O0 without tracing. Gate dedupe is off, as in the top bench's own build, because
+# the pass spends most of the verilation walking the test block. A build or run stopped at its
+# wall-clock limit fails.
 gate-test-%: $(BUILD)/pnr/results/asap7/%/base/1_2_yosys.v
 	rm -rf $(GATE)/$*
 	mkdir -p $(GATE)/$*
@@ -123,7 +129,7 @@ gate-test-%: $(BUILD)/pnr/results/asap7/%/base/1_2_yosys.v
 	start=$$(date +%s); \
 	timeout $(GATE_BUILD_LIMIT) verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  -Werror-MODDUP +define+CK_GATE_$* --timescale 1ns/1ps --x-assign unique --x-initial unique -j 2 \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module ck_top_tb +incdir+dv/common \
+	  -fno-dedup -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module ck_top_tb +incdir+dv/common \
 	  dv/gate/gate_test.vlt $(GATE_RTL) $(GATE_SOURCES) $(SRAM_MODELS) $(GATE_CELL_MODELS) --Mdir $(GATE)/$*/obj -o sim \
 	  > $(GATE)/$*/build.log 2>&1; status=$$?; build=$$(( $$(date +%s) - start )); \
 	if [ $$status -ne 0 ]; then \

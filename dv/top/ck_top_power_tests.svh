@@ -33,6 +33,15 @@
     if (power_count) power_edges[NODE_INDEX][20]++;
 `endif
 
+// Likewise the ck_csr netlist has no gated_clk net for its read register.
+`ifdef CK_GATE_ck_csr
+`define CK_TOP_POWER_READ_GATE(NODE_INDEX, DUT)
+`else
+`define CK_TOP_POWER_READ_GATE(NODE_INDEX, DUT)                                                 \
+  always @(posedge DUT.u_csr.u_read_gate.gated_clk)                                             \
+    if (power_count) power_edges[NODE_INDEX][21]++;
+`endif
+
 `define CK_TOP_POWER_NODE(NODE_INDEX, DUT)                                                      \
   for (genvar k = 0; k < 4; k++) begin : g_power_port_``NODE_INDEX                              \
     always @(posedge DUT.u_router.g_gate[POWER_PORTS[k]].u_in_gate.gated_clk)                   \
@@ -60,8 +69,7 @@
   always @(posedge DUT.inject_clk) if (power_count) power_edges[NODE_INDEX][9]++;               \
   always @(posedge DUT.eject_clk) if (power_count) power_edges[NODE_INDEX][10]++;               \
   `CK_TOP_POWER_MANAGER(NODE_INDEX, DUT)                                                        \
-  always @(posedge DUT.u_csr.u_read_gate.gated_clk)                                             \
-    if (power_count) power_edges[NODE_INDEX][21]++;                                             \
+  `CK_TOP_POWER_READ_GATE(NODE_INDEX, DUT)                                                      \
   always @(posedge clk) begin                                                                   \
     if (power_watch && $past(power_watch)) begin                                                \
       if ({DUT.out_valid, DUT.out_flit, DUT.in_free_valid, DUT.in_free_vc, DUT.in_occupancy,    \
