@@ -440,8 +440,9 @@ memory) unknown. ``ck_ram_1rw`` maps to these macros when ``CK_ASAP7_MACROS`` is
 - ``make gate-test`` builds the two-node top-level testbench with Verilator once per unit, with
   that unit's netlist in place of its RTL in both nodes, and runs the test ``single`` (one 8 KB
   message in each direction, seed 6) from a random initial state. The units are ``ck_pwr``,
-  ``ck_obuf``, ``ck_xbar``, ``ck_swalloc``, ``ck_ibuf`` and ``ck_link`` (``GATE_UNITS``), run in
-  turn, and ``GATE_UNIT=name`` runs one of them.
+  ``ck_obuf``, ``ck_xbar``, ``ck_swalloc``, ``ck_ibuf``, ``ck_link``, ``ck_csr``, ``ck_vcalloc``,
+  ``ck_eject`` and ``ck_inject`` (``GATE_UNITS``), run in turn, and ``GATE_UNIT=name`` runs one
+  of them.
 - ``make gate-reset`` runs the netlist of the whole block from ``make synth`` in Icarus. Every
   flop and macro starts unknown, the inputs are idle and known, and reset is held for 8 cycles.
   From the second cycle of reset to 64 cycles after it, the valid and ready outputs of every
@@ -461,9 +462,18 @@ does not end with ``TEST PASSED`` within 20 minutes. A line per unit gives the b
 time in seconds and the result.
 
 Every netlist was synthesized for the default configuration, which ``dv/top/tb.f`` uses. The
-netlist has no parameters, so the configuration that the parent passes is dropped. Any other pin
-of the RTL instance that the netlist lacks stops the build (``dv/gate/gate_test.vlt``), and so
-does a module defined twice.
+netlist has no parameters, so the configuration that the parent passes is dropped, and so are
+the port types of ``ck_csr``, ``ck_inject`` and ``ck_eject``, whose defaults are the types that
+``ck_icn`` passes. Any other pin of the RTL instance that the netlist lacks stops the build
+(``dv/gate/gate_test.vlt``), and so does a module defined twice. The netlist rule keeps each
+netlist after the test (``.PRECIOUS``), because make would otherwise delete it as an
+intermediate file, and the layout flow reads the same file.
+
+The top bench reads a few nets inside the units, which a netlist flattens or renames. The power
+test counts the edges of the gated clocks of ``ck_pwr`` and of the read register of ``ck_csr``,
+so the bench leaves those probes out when either netlist replaces the RTL. The test
+``rx_timeout_held`` reads the tracker's free count in ``ck_eject`` and fails on that netlist.
+Only ``single`` runs in ``gate-test``.
 
 ``ck_obuf`` and ``ck_ibuf`` also take their port as a parameter, and the flow synthesizes them
 for the default, ``PORT_XP``. For these units ``dv/gate`` holds a module of the same name that
@@ -486,50 +496,68 @@ new value. With the platform's flop models the ``ck_obuf`` run failed at 13.7 us
 taken an output unit's event one cycle early. The UDPs also make the C++ of the ``ck_link``
 netlist verilated alone 23 MB instead of 8 MB.
 
-Each netlist instance is verilated into C++ of its own, like the RTL, so the build grows with
-the number of instances. The testbench with the ``ck_pwr`` netlist is 80 MB of C++, the twelve
-``ck_obuf`` netlists add 37 MB and the twelve ``ck_link`` netlists 56 MB. Hierarchical
-verilation, which would build a netlist once, was not tried.
+The build turns off Verilator's gate dedupe (``-fno-dedup``), as the top bench's own build
+does, because the pass spends most of the verilation walking the test block. Each netlist
+instance is verilated into C++ of its own, like the RTL, so the build grows with the number of
+instances. On ``b054d32`` the testbench with the ``ck_pwr`` netlist is 123 MB of C++, and with
+the twelve ``ck_link`` netlists 180 MB. Hierarchical verilation, which would build a netlist
+once, was not tried.
 
 Results
 ~~~~~~~
 
-The runs below are one ``make gate-test`` of all six units, two cores, on a machine that other
-jobs loaded to about twice its eight cores. Every netlist was synthesized by the layout flow
-(``make pnr`` or the netlist rule of ``make gate-test``). Where that was at an earlier commit
-than ``c09d70e``, the unit's RTL, its submodules and ``ck_pkg`` are the same at both commits,
-except an assertion of ``ck_fifo`` that synthesis does not read. Cells are standard cells after
-synthesis, without the SRAM macros, and the instances are those of each node that take the
-netlist. Build and run are wall-clock time.
+The runs below are on the RTL of ``b054d32``, where each SRAM macro is clocked through one gate
+from the free clock. Every netlist was synthesized afresh by the netlist rule of the Makefile.
+The units ran as the targets ``gate-test-name`` that ``gate-test`` calls, one or two builds at a
+time beside ``make synth`` and ``make gate-reset``, on a machine that other jobs loaded to an
+average of 2 to 38 on its eight cores. Cells are standard cells after synthesis, without the
+SRAM macros, and the instances are those of each node that take the netlist. Build and run are
+wall-clock time. The build limit was the default 2,400 s for the rows without a limit given.
 
-==============  ===========  ======  ======  =========  =====  =====  ======
-unit            synthesis    cells   macros  instances  build  run    result
-==============  ===========  ======  ======  =========  =====  =====  ======
-``ck_pwr``      ``6fd34c9``   1,413       0  1 of 1     235 s  2 s    pass
-``ck_obuf``     ``419648b``   8,228       0  6 of 8     323 s  4 s    pass
-``ck_xbar``     ``58b7a99``  13,389       0  1 of 1     323 s  3 s    pass
-``ck_swalloc``  ``c09d70e``  26,610       0  1 of 1     280 s  4 s    pass
-``ck_ibuf``     ``c09d70e``  15,180       2  1 of 8     321 s  2 s    pass
-``ck_link``     ``c09d70e``  12,292       1  6 of 6     539 s  3 s    pass
-==============  ===========  ======  ======  =========  =====  =====  ======
+==============  =======  ======  =========  ===============  =====  ===========================
+unit            cells    macros  instances  build            run    result
+==============  =======  ======  =========  ===============  =====  ===========================
+``ck_pwr``        1,496       0  1 of 1     797 s (3,600)    8 s    pass
+``ck_obuf``       8,228       0  6 of 8     551 s (3,600)    3 s    pass
+``ck_xbar``      13,389       0  1 of 1     999 s (3,600)    6 s    pass
+``ck_swalloc``   28,677       0  1 of 1     1,474 s          13 s   pass
+``ck_ibuf``      15,374       2  1 of 8     1,304 s          13 s   pass
+``ck_link``      12,407       1  6 of 6     2,400 s          \-     stopped at the limit
+``ck_link``      12,407       1  6 of 6     1,329 s (3,600)  24 s   pass
+``ck_csr``       50,643       0  1 of 1     1,819 s          15 s   pass
+``ck_vcalloc``   79,371       0  1 of 1     1,478 s          \-     stopped, see below
+``ck_eject``    111,073       1  1 of 1     803 s            4 s    pass
+``ck_inject``                    1 of 1     \-               \-     not run
+==============  =======  ======  =========  ===============  =====  ===========================
 
-- Every unit run ends with ``TEST PASSED`` after 1,958 cycles (20 us), with both messages
-  finished and no model error. The whole target took 34 minutes.
-- A build is about half verilation and half C++ compile at ``-O0``, and it took 107 s (``ck_pwr``)
-  to 340 s (``ck_link``) of CPU on two threads. The ``ck_link`` build is the largest, at 136 MB
-  of C++.
+- Every run that passed ends with ``TEST PASSED`` after 1,958 cycles (20 us), with both messages
+  finished and no model error.
+- Verilation took 316 s (``ck_obuf``) to 1,168 s (``ck_csr``) of each build and the C++ compile
+  180 s (``ck_eject``) to 658 s (``ck_link``), and both depended on the load more than on the
+  netlist. The ``ck_eject`` build, the last, ran at a load average of 2 to 8 and needed 3.5 GB.
+  The first ``ck_link`` build was stopped at its limit in the C++ compile, at a load average of
+  23 to 38, and the same build passed within the default limit when the load had fallen.
+- The ``ck_vcalloc`` build was stopped after 1,478 s, still in verilation (2.8 GB), when the
+  machine was down to 1.4 GB of free memory beside the Icarus compile of ``gate-reset`` (7.8 GB)
+  and a layout run. A second build was stopped at its start, because the layout then held
+  12.4 GB and the ``ck_eject`` build 3.5 GB. The unit has no gate-level result.
+- The synthesis of ``ck_inject`` (about 160,000 cells) was stopped for lack of time, and the unit
+  was not built. Neither interface unit needs a change to the bench beyond those given under
+  Unit netlists.
+- Under ``make -j2`` the target synthesizes every missing netlist before it starts any build.
+  The unit netlists took from 16 s (``ck_pwr``) to 24 minutes (``ck_eject``) of yosys on the
+  loaded machine.
 - To show that the netlist is in the data path, we ran ``make gate-test GATE_UNIT=ck_xbar`` once
-  on a copy of its netlist in which the ``OR4x1`` cell that drives ``out_flit[100]`` was an
-  ``AND4x1``. The reference model reported byte 12 of the flits leaving node 0 on port 0 with bit
+  on a copy of an earlier netlist (``58b7a99``) in which the ``OR4x1`` cell that drives
+  ``out_flit[100]`` was an ``AND4x1``. The reference model reported byte 12 of the flits leaving node 0 on port 0 with bit
   4 cleared, from cycle 1,370 on, and the target failed.
-- The ``ck_link`` netlist was synthesized in this clone by the netlist rule of the Makefile in
-  65 s. An earlier build with a ``ck_link`` netlist and the platform's flop models was stopped
-  after 75 minutes.
-- ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` (722,901
-  cells, 25 macros). Every control output is known from the first cycle of reset to the end of
-  the run. Icarus took 13.5 minutes to compile the netlist and about 3 minutes to load and run
-  its 72 cycles on a loaded machine, so the block is far too slow in Icarus for a traffic test.
-  It was not rerun with the unit changes above, which it does not use.
+- An earlier build with a ``ck_link`` netlist and the platform's flop models was stopped after
+  75 minutes.
+- ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` of
+  ``b054d32`` (706,629 cells, 25 macros). Every control output is known from the first cycle of
+  reset to the end of the run. The target took 25 minutes at a load average of 23 to 38, of
+  which Icarus took about 18 minutes (and 7.8 GB) to compile the netlist and 7 minutes to load
+  and run its 72 cycles, so the block is far too slow in Icarus for a traffic test.
 
 Power
 -----
