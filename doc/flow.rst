@@ -527,7 +527,7 @@ unit            cells    macros  instances  build            run    result
 ``ck_csr``       50,643       0  1 of 1     1,819 s          15 s   pass
 ``ck_vcalloc``   79,371       0  1 of 1     1,478 s          \-     stopped, see below
 ``ck_eject``    111,073       1  1 of 1     803 s            4 s    pass
-``ck_inject``                    1 of 1     \-               \-     not run
+``ck_inject``   160,695       2  1 of 1     \-               \-     not run
 ==============  =======  ======  =========  ===============  =====  ===========================
 
 - Every run that passed ends with ``TEST PASSED`` after 1,958 cycles (20 us), with both messages
@@ -541,12 +541,13 @@ unit            cells    macros  instances  build            run    result
   machine was down to 1.4 GB of free memory beside the Icarus compile of ``gate-reset`` (7.8 GB)
   and a layout run. A second build was stopped at its start, because the layout then held
   12.4 GB and the ``ck_eject`` build 3.5 GB. The unit has no gate-level result.
-- The synthesis of ``ck_inject`` (about 160,000 cells) was stopped for lack of time, and the unit
-  was not built. Neither interface unit needs a change to the bench beyond those given under
-  Unit netlists.
+- The ``ck_inject`` netlist was synthesized at the end, in 5.4 minutes at a low load, but not
+  built. With the layout at 12.9 GB and the second ``ck_vcalloc`` build at 2.8 GB, 5 GB were
+  left, and the ``ck_eject`` build of two thirds its size had needed 3.5 GB. The bench needs no
+  change for it beyond those given under Unit netlists.
 - Under ``make -j2`` the target synthesizes every missing netlist before it starts any build.
-  The unit netlists took from 16 s (``ck_pwr``) to 24 minutes (``ck_eject``) of yosys on the
-  loaded machine.
+  The unit netlists took from 16 s (``ck_pwr``) to 24 minutes (``ck_eject``) of yosys at a load
+  average of 20 to 30.
 - To show that the netlist is in the data path, we ran ``make gate-test GATE_UNIT=ck_xbar`` once
   on a copy of an earlier netlist (``58b7a99``) in which the ``OR4x1`` cell that drives
   ``out_flit[100]`` was an ``AND4x1``. The reference model reported byte 12 of the flits leaving node 0 on port 0 with bit
