@@ -526,6 +526,7 @@ unit            cells    macros  instances  build            run    result
 ``ck_link``      12,407       1  6 of 6     1,329 s (3,600)  24 s   pass
 ``ck_csr``       50,643       0  1 of 1     1,819 s          15 s   pass
 ``ck_vcalloc``   79,371       0  1 of 1     1,478 s          \-     stopped, see below
+``ck_vcalloc``   79,371       0  1 of 1     540 s            5 s    pass
 ``ck_eject``    111,073       1  1 of 1     803 s            4 s    pass
 ``ck_inject``   160,695       2  1 of 1     \-               \-     not run
 ==============  =======  ======  =========  ===============  =====  ===========================
@@ -533,18 +534,19 @@ unit            cells    macros  instances  build            run    result
 - Every run that passed ends with ``TEST PASSED`` after 1,958 cycles (20 us), with both messages
   finished and no model error.
 - Verilation took 316 s (``ck_obuf``) to 1,168 s (``ck_csr``) of each build and the C++ compile
-  180 s (``ck_eject``) to 658 s (``ck_link``), and both depended on the load more than on the
-  netlist. The ``ck_eject`` build, the last, ran at a load average of 2 to 8 and needed 3.5 GB.
+  178 s (``ck_vcalloc``) to 658 s (``ck_link``), and both depended on the load more than on the
+  netlist. The ``ck_eject`` build ran at a load average of 2 to 8 and needed 3.5 GB.
   The first ``ck_link`` build was stopped at its limit in the C++ compile, at a load average of
   23 to 38, and the same build passed within the default limit when the load had fallen.
-- The ``ck_vcalloc`` build was stopped after 1,478 s, still in verilation (2.8 GB), when the
-  machine was down to 1.4 GB of free memory beside the Icarus compile of ``gate-reset`` (7.8 GB)
-  and a layout run. A second build was stopped at its start, because the layout then held
-  12.4 GB and the ``ck_eject`` build 3.5 GB. The unit has no gate-level result.
+- The first ``ck_vcalloc`` build was stopped after 1,478 s, still in verilation (2.8 GB), when
+  the machine was down to 1.4 GB of free memory beside the Icarus compile of ``gate-reset``
+  (7.8 GB) and a layout run. A second build was stopped at its start, because the layout then
+  held 12.4 GB and the ``ck_eject`` build 3.5 GB. The third passed at a load average of 4 to 15.
 - The ``ck_inject`` netlist was synthesized at the end, in 5.4 minutes at a low load, but not
-  built. With the layout at 12.9 GB and the second ``ck_vcalloc`` build at 2.8 GB, 5 GB were
-  left, and the ``ck_eject`` build of two thirds its size had needed 3.5 GB. The bench needs no
-  change for it beyond those given under Unit netlists.
+  built. With the layout at 12.9 GB and the third ``ck_vcalloc`` build at 2.8 GB, 5 GB were
+  left, and the ``ck_eject`` build of two thirds its size had needed 3.5 GB. No time was left
+  for a build after ``ck_vcalloc``. The bench needs no change for it beyond those given under
+  Unit netlists, so ``gate-test`` with every unit has still to be run once.
 - Under ``make -j2`` the target synthesizes every missing netlist before it starts any build.
   The unit netlists took from 16 s (``ck_pwr``) to 24 minutes (``ck_eject``) of yosys at a load
   average of 20 to 30.
