@@ -418,6 +418,7 @@ top                 cells   area um2  util    setup WC  hold WC  setup BC  hold 
 ==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
 ck_vcalloc_reduced  10,615   1,110.2  42.0 %     701.5     17.2    1038.4      2.4  routed, 0 DRC       pass
 ck_csr_reduced      33,516   4,207.9  45.4 %     625.4     26.7    1007.4      5.0  global route only   not ended
+ck_eject_reduced    43,960   7,142.1  43.8 %     622.4     40.8     990.4    -10.5  routed, 0 DRC       fail
 ==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
 
 The commands and run times, from the start of synthesis to the end of the report, were:
@@ -427,6 +428,7 @@ top                 command                                                     
 ==================  =====================================================================  ===============
 ck_vcalloc_reduced  ``make pnr UNIT=ck_vcalloc_reduced NUM_CORES=2 SYNTH_HIERARCHICAL=0``  62 min
 ck_csr_reduced      ``make pnr UNIT=ck_csr_reduced NUM_CORES=2``                           75 min, stopped
+ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=2``                         239 min
 ==================  =====================================================================  ===============
 
 - ``ck_vcalloc_reduced`` passes every check of ``syn/pnr_report.tcl``. The flow added 44 hold
@@ -446,8 +448,20 @@ ck_csr_reduced      ``make pnr UNIT=ck_csr_reduced NUM_CORES=2``                
   parasitics setup was +497.2 ps and hold +5.1 ps (WC). Detailed routing ended its first
   iteration with 7,231 violations after 41 minutes, with a peak of 10.0 GB, and had not ended
   when these results were due, 83 minutes after the run started.
-- ``ck_eject_reduced`` and ``ck_inject_reduced`` were synthesized but not laid out. They are
-  above 35,000 cells at their smallest configurations, and no layout slot was left for them.
+- ``ck_eject_reduced`` (commit ``b054d32``, 37,159 cells after synthesis) routed with no DRC
+  violation and met setup, but failed hold at BC by 10.5 ps. Clock tree synthesis found 4,452
+  endpoints below the 5 ps margin and added 4,405 hold buffers, and global routing added 9
+  more. Global routing ended without overflow at 13.6 % average use, with +583.4 ps of setup
+  (WC) and +5.3 ps of hold (BC) on its parasitics. The worst hold endpoints there were write
+  data pins of the tracker macro, fed from the header registers through a hold buffer and two
+  gates. The first detailed routing was killed by the kernel when the machine ran out of
+  memory, at 90 % of its first iteration, with 12.2 GB in use by the router and about 11 GB by
+  other jobs. It was started again from the saved global route and took seven iterations
+  (9,420 violations after the first, then 866, 328, 6, 1, 1 and none) in 113 minutes, with a
+  peak of 13.0 GB. Pin access took 17 minutes before global routing and again before detailed
+  routing. The run time counts both attempts. A run with ``HOLD_MARGIN_GRT=25``, as for
+  ``ck_ibuf`` and ``ck_link``, was not made.
+- ``ck_inject_reduced`` was not laid out, because no layout slot was left for it.
 
 Gate-level simulation
 ---------------------
