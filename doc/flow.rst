@@ -459,7 +459,9 @@ ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=2``              
   other jobs. It was started again from the saved global route and took seven iterations
   (9,420 violations after the first, then 866, 328, 6, 1, 1 and none) in 113 minutes, with a
   peak of 13.0 GB. Pin access took 17 minutes before global routing and again before detailed
-  routing. The run time counts both attempts. A run with ``HOLD_MARGIN_GRT=25``, as for
+  routing. The run time counts both attempts. The failing endpoint is the tracker macro's
+  ``wd_in[59]``, fed from ``h0_hdr_q[125]``, so a register to macro path lost about 16 ps of
+  hold between global and detailed routing. A run with ``HOLD_MARGIN_GRT=25``, as for
   ``ck_ibuf`` and ``ck_link``, was not made.
 - ``ck_inject_reduced`` was not laid out, because no layout slot was left for it.
 
