@@ -783,27 +783,25 @@ total ``N passed, N failed``. Each proof task takes one core, and the longest st
 Compiles go through ccache, whose cache starts empty in a fresh clone, so it saves only the C++
 that two benches share, such as the node block of the two torus sizes.
 
-On two cores (``taskset -c 0,1``, clean clone, design of ``e17ea2c``) a run took 131 minutes,
-with both cores busy throughout. The work per step was:
+On two cores (``taskset -c 0,1``, clean clone with an empty HOME, design of ``8edb507``) a run
+took 62 minutes, with both cores busy throughout, while other jobs held the machine's other six
+cores. The work per step was:
 
 .. list-table::
    :header-rows: 1
 
    * - step
      - minutes
-   * - lint, elab
-     - 1 each
-   * - formal, 17 targets
-     - 34 of one core (starvation bound proof 19)
-   * - 18 bench builds
-     - 105 holding one or two cores (torus 31 and 16, top 16 and 10, router 10 and 8)
-   * - 265 tests
-     - 80 of one core (torus 31, top 25, router 15)
+   * - bench builds, 17 of them
+     - 64 holding one or two cores
+   * - lint, elab and 17 proof targets
+     - 26 of one core
+   * - 303 tests
+     - 23 of one core
    * - 30 planted faults
-     - 41 of one core (router rows 36)
+     - 12 of one core
    * - coverage
      - under 1
 
-To end within 100 minutes this work must drop by about a quarter. The largest parts left are the
-32-node torus bench's top level at ``-O2``, the second top-bench build for the small tracker, the
-router bench's verilation in each of its 16 planted faults, and the starvation bound proof.
+The same run on ``e17ea2c``, with every bench at ``-O0`` and loops unrolled in full, took 131
+minutes, 105 of them in bench builds and 80 in tests.

@@ -134,37 +134,41 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | link control words per 9-flit packet at light load, with and without early credits | none set | 1.98 and 1.98 | `link_light_load` |
 | longest silence of an idle link with `PWR_IDLE` at zero, 6,000 cycles | under the 1,024-cycle loss-of-sync limit | 271 cycles, no retrain | `link_idle_keepalive`, `top_link_quiet` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
-| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 48.0 % over 190,000 cycles, no loss, duplication or deadlock; over 17,000 cycles 48.0 %, ordered-only 31.4 % (all on `c2c0ccf`, before the early credit rule); with early credits over 17,000 cycles 47.2, 49.1 and 48.3 % at seeds 12, 112 and 212 (48.0, 46.6 and 47.1 % without), ordered-only 31.9 % (on `c4e12bd`, which is `c2c0ccf` with the early credit rule alone) | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
+| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.8 % over 190,000 cycles, no loss, duplication or deadlock (on `b054d32`, whose RTL lands); over 17,000 cycles 47.6, 47.0 and 47.0 % at seeds 12, 112 and 212 (same RTL); 48.0 % over 190,000 cycles on `c2c0ccf`, before the early credit rule | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, accepted against offered load, adaptive mode, 17,000 cycles, seeds 12, 112 and 212 | none set | accepted 30.4 to 30.5 % with 30 % offered, 38.7 to 39.2 % with 40 %, 41.3 to 42.3 % with 45 %, 42.5 to 43.4 % with 50 %, 43.3 to 44.9 % with 55 %, 45.2 to 45.6 % with 60 % and 47.2 to 49.1 % at full load, never above the full-load figure (on the RTL of `e6c1a5d`) | `torus_432_offered_<load>_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus at full offered load, host ends, mean over nodes | none set | AXI read beats in 80.1, 83.6 and 82.1 % of cycles, write beats in 80.1, 83.3 and 81.8 %, each host output holding a flit the interface does not take in 16.8 to 19.0 % of cycles (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `torus_432_offered_100_<seed>` |
 | 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 66.1, 67.1 and 66.4 % of bisection capacity at full offered load, 55.0 % at all three seeds with 55 % offered; no loss, duplication, reordering or illegal route (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
-| 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.655, transpose 0.668 (24 nodes send), complement 0.551, nearest neighbour 0.960, hot spot 0.216; no loss, duplication or deadlock (on the design before the power manager's new clock gates) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
-| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | 2.0 %: 48.1 % without and 47.2 % with errors (100,000-cycle windows, same seed, 85 words with injected errors, 2,322 words replayed) | `make torus` (`torus_432_load_errors`) |
+| 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.677, transpose 0.659 (24 nodes send), complement 0.532, nearest neighbour 0.954, hot spot 0.220; no loss, duplication or deadlock (on `b054d32`, whose RTL lands) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
+| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | none measured: 47.6 % without and 47.6 % with errors (100,000-cycle windows, same seed, 88 words with injected errors, 2,318 words replayed, on `b054d32`); 2.0 % on an earlier design, within the drift between windows | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +352.3 ps (706,629 cells, 151,379 um2) on `b054d32`, whose RTL lands | `make synth` |
 | idle power over power under load | at most 10 % | 14.1 % on `b054d32`, whose RTL lands (14.2 % on `78cd2ad`, 38.18 mW load, 5.41 mW idle) | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.32 mW), same run | `make power` |
-| RTL line and branch coverage, every bench but the torus | 90 % each | 97.9 % of lines (2,850 of 2,911), 97.8 % of branches (1,023 of 1,046), 253 runs, on `f9988f9` | `make coverage` |
-| test plan cover points (`doc/test_plan.rst`) | every point hit | 81 of 81 | `make coverage` |
+| RTL line and branch coverage, every bench but the torus | 90 % each | 98.1 % of lines (2,947 of 3,005), 98.0 % of branches (1,037 of 1,058), 264 runs, on `35d69db` | `make coverage` |
+| test plan cover points (`doc/test_plan.rst`) | every point hit | 84 of 84 | `make coverage` |
+| `.ci/run` on a clean clone with an empty HOME, two cores (`taskset -c 0,1`) | within 120 minutes, aimed under 100 | 62 minutes (3,747 s), 369 passed, 0 failed, on `8edb507`, other cores loaded (see Known issues) | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores | none set | 22 minutes (1,307 s), 369 passed, 0 failed, on `35d69db`, beside a layout and the end of a gate-level build | `.ci/run` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
-Cells, area and worst setup slack per unit, from `make synth` of `78cd2ad` (before the registered switch bid):
+Cells and area per unit, from `make synth` of `b054d32`, whose RTL lands. The worst setup path of
+the block starts in `ck_csr` and ends at an AXI output through `ck_inject` (+352.3 ps). The
+per-unit slacks were read on `78cd2ad`, whose units differ only in `ck_swalloc`.
 
-| unit | cells | area (um2) | worst slack (ps) | failing endpoints |
-|---|---|---|---|---|
-| `ck_inject` | 158,895 | 24,013 | +344 | 0 |
-| `ck_ibuf` (8) | 122,520 | 59,511 | +931 | 0 |
-| `ck_eject` | 109,329 | 17,470 | +991 | 0 |
-| `ck_vcalloc` | 78,166 | 8,325 | +521 | 0 |
-| `ck_link` (6) | 74,326 | 21,133 | +1,559 | 0 |
-| `ck_obuf` (8) | 62,283 | 8,919 | +672 | 0 |
-| `ck_csr` | 50,235 | 6,595 | +1,043 | 0 |
-| `ck_swalloc` | 29,114 | 3,126 | +995 | 0 |
-| `ck_xbar` | 13,389 | 1,507 | +1,217 (path through it) | 0 |
-| `ck_router` wiring and clock gates | 4,119 | 505 | +545 | 0 |
-| `ck_pwr` | 1,496 | 201 | +1,682 | 0 |
-| `ck_icn` wiring, reset synchronizer | 1,526 | 137 | +329 | 0 |
-| total | 705,398 | 151,443 | +329 | |
+| unit | cells | area (um2) | worst slack on `78cd2ad` (ps) |
+|---|---|---|---|
+| `ck_inject` | 159,656 | 24,008 | +344 |
+| `ck_ibuf` (8) | 122,443 | 59,530 | +931 |
+| `ck_eject` | 110,286 | 17,456 | +991 |
+| `ck_vcalloc` | 77,978 | 8,264 | +521 |
+| `ck_link` (6) | 74,326 | 21,133 | +1,559 |
+| `ck_obuf` (8) | 62,283 | 8,919 | +672 |
+| `ck_csr` | 49,726 | 6,535 | +1,043 |
+| `ck_swalloc` | 29,401 | 3,184 | +995 (before the registered bid) |
+| `ck_xbar` | 13,389 | 1,507 | +1,217 (path through it) |
+| `ck_router` wiring and clock gates | 4,119 | 505 | +545 |
+| `ck_pwr` | 1,496 | 201 | +1,682 |
+| `ck_icn` wiring, reset synchronizer | 1,526 | 137 | +329 |
+| total | 706,629 | 151,379 | +352 |
 
 Units laid out by `make pnr UNIT=name` (ASAP7, corners WC and BC, 2,777 ps), at full size or,
 past 40,000 cells, through the reduced-size tops of `syn/pnr_reduced.sv`. Inputs that come from
@@ -178,31 +182,39 @@ other units and the PHY inputs are timed from the clock pin of one of the unit's
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
 | `ck_link` | 17,500 | 3,983 | 28 % | +831 / +1,069 | +44.0 / +9.3 | routed, no DRC violation, report passes (`04f4d6a`, whose `ck_link` lands, `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25`) |
 | `ck_ibuf` | 20,884 | 7,975 | 37 % | +68 / +699 | +40 / +3.9 | routed, no DRC violation, report passes (`CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 4,344 hold buffers) |
-| `ck_swalloc` | 27,185 after synthesis | 3,263 | 44 % | +0.8 / not read | not read | intermediate RTL (see Known issues): -111 ps before repair after clock tree synthesis, +0.8 ps after repair on global-route parasitics; stopped in detailed routing |
+| `ck_swalloc` | 28,677 after synthesis | | | -21.4 / +675.4 | +17.2 / +2.5 | routed, fails setup at WC (`b054d32`, whose RTL lands; second attempt, listed in Known issues) |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
-| `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left |
-| `ck_eject_reduced`, `ck_inject_reduced` | 36,258, 37,645 after synthesis | | | | | not run, above the 35,000 cells this machine routes beside other jobs |
+| `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left (two attempts, listed in Known issues) |
+| `ck_eject_reduced` (4 receive connections, 64 tracker entries) | 43,960 | 7,142 | 44 % | +622 / +990 | +40.8 / -10.5 | routed, no DRC violation, fails hold at BC (`b054d32`, first attempt) |
+| `ck_inject_reduced` | 37,645 after synthesis | | | | | not run |
 
 `make gate-test` runs the two-node top-level test `single` (8 KB each way) once per unit, with
 the unit's synthesized netlist in place of its RTL in both nodes, the platform's combinational
 cell models, the project's SRAM models and the project's models of the sequential cells the
-netlists use (see Known issues). Every run ends with TEST PASSED.
+netlists use (see Known issues). Every netlist was made afresh from the RTL of `b054d32`, which
+lands, and every run that passed ended with TEST PASSED after 1,958 cycles. The units were run
+one target at a time (`make gate-test-<unit>`), on a machine that other jobs loaded.
 
-| unit | netlist from the layout flow's synthesis (of `a93bda1` unless given) | instances per node on the netlist | build | run | result |
-|---|---|---|---|---|---|
-| `ck_pwr` | 1,665 cells | 1 of 1 | 94 s | 2 s | pass |
-| `ck_obuf` | 8,228 cells | 6 of 8 (the link outputs) | 409 s | 4 s | pass |
-| `ck_xbar` | 13,389 cells | 1 of 1 | 314 s | 3 s | pass |
-| `ck_swalloc` | 29,325 cells (`0c8e8e1`, the allocator that lands) | 1 of 1 | 465 s | 8 s | pass |
-| `ck_ibuf` | 15,180 cells, 2 macros | 1 of 8 (input X+) | 136 s | 2 s | pass |
-| `ck_link` | 12,292 cells, 1 macro (before the resume change of `ck_link_tx`) | 6 of 6 | 241 s | 2 s | pass |
+| unit | cells | macros | instances per node on the netlist | build | run | result |
+|---|---|---|---|---|---|---|
+| `ck_pwr` | 1,496 | 0 | 1 of 1 | 797 s | 8 s | pass |
+| `ck_obuf` | 8,228 | 0 | 6 of 8 (the link outputs) | 551 s | 3 s | pass |
+| `ck_xbar` | 13,389 | 0 | 1 of 1 | 999 s | 6 s | pass |
+| `ck_swalloc` | 28,677 | 0 | 1 of 1 | 1,474 s | 13 s | pass |
+| `ck_ibuf` | 15,374 | 2 | 1 of 8 (input X+) | 1,304 s | 13 s | pass |
+| `ck_link` | 12,407 | 1 | 6 of 6 | 1,329 s | 24 s | pass (a first build was stopped at its 2,400 s limit) |
+| `ck_csr` | 50,643 | 0 | 1 of 1 | 1,819 s | 15 s | pass |
+| `ck_vcalloc` | 79,371 | 0 | 1 of 1 | 540 s | 5 s | pass |
+| `ck_eject` | 111,073 | 1 | 1 of 1 | 803 s | 4 s | pass |
+| `ck_inject` | 160,695 | 2 | 1 of 1 | | | not run: its netlist was made, but its build did not fit in the memory and time left |
 
-The top bench leaves out its probes of the power manager's clock gates when the `ck_pwr`
-netlist replaces the RTL, because the netlist has no such nets, and only `single` runs there.
+The top bench leaves out its probes of the power manager's and the register block's clock gates
+when the `ck_pwr` or `ck_csr` netlist replaces the RTL, because the netlists have no such nets,
+and only `single` runs there.
 
-`make gate-reset` on the netlist of the whole block (700,630 cells, 25 macro models, design of
-`a5e1f08`) in Icarus: every control output of `ck_icn` is known from the first cycle of reset
-through the 71 cycles checked. Icarus took about 2 minutes to compile it and 2 minutes to run.
+`make gate-reset` on the netlist of the whole block from `make synth` of `b054d32` (706,629
+cells, 25 macro models) in Icarus: every control output of `ck_icn` is known from the first cycle
+of reset through the 71 cycles checked.
 
 ## Formal proofs
 
@@ -281,12 +293,12 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
     encoding is kept.
   - The router event register of `ck_csr` (24 flops) still runs on the free clock, because the
     router's events arrive too late in the cycle to form a gate enable.
-- Each SRAM macro is clocked through one gate from the free clock since `b75dd2b`. `make power`,
-  `make synth` and the layout of `ck_link` ran on that design (above), but no gate-level run did,
-  and a `ck_ibuf` netlist made before it lacks the new `free_clk` and `clk_on` ports, so `make
-  gate-test` needs it synthesized again.
-- The 4 x 4 x 2 torus accepts 48.0 % of bisection capacity at full offered load against the target
-  of 55 % (`make torus`, 190,000 cycles, on `c2c0ccf`, before the early credit rule). One AXI read and one write beat per cycle
+- The 4 x 4 x 2 torus accepts 47.8 % of bisection capacity at full offered load against the target
+  of 55 % (`make torus`, `torus_432_load`, 190,000 cycles, on `b054d32`, whose RTL lands). The
+  best figure measured on any design that landed is 48.0 % (`c2c0ccf`). After four attempts
+  the target is missed, and the limits found are the host ends, the split of each input
+  buffer's 21 packet credits between ten VCs, and the buffer's size (see "Fourth attempt"
+  below). One AXI read and one write beat per cycle
   per node cap this message mix at 58.9 %, and the nodes read in only 81.6 % of cycles. The
   routers and links alone carry well over 55 %, so the points are lost at the host ends (see
   "Network against host ends" below). The
@@ -432,17 +444,51 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
     credit loop. One seed is weak evidence, and the other seeds and the double-size buffer
     still have to confirm it. The network bench above has since shown that the routers and links
     alone carry more than the target, which points away from both.
-  - Two mechanisms are written and not yet measured, so neither lands. By the first, where both
-    adaptive VCs of the chosen port have a credit, the VC allocator takes the one whose last
-    granted packet goes on to the same output at the next router, which needs a per-dimension
-    "last hop" bit computed from the destination when the header is written. By the second, the
-    second packet of A0 or A1 bids whenever its head cannot bid for a free output, for any
-    output, except in the cycle after a grant to its VC. That exception was added because the
-    head's request is down in the cycle after each grant to its VC, so back-to-back second
-    packets could keep a head with a credit from bidding. It is not enough:
-    `ck_swalloc_bound.prove`, with one ordered and one adaptive VC per input (D1 and A0), fails
-    its 31-cycle bound at step 54 (abc pdr, after 96 minutes). The trace was not kept, so the
-    cause is not known yet. Neither mechanism has been run in the router or torus benches.
+  - Fourth attempt. Every mechanism of the plan was built and measured on `torus_432_load_short`
+    at seeds 12, 112 and 212 against `b054d32` at the same seeds (47.6, 47.0 and 47.0 %, mean
+    47.2 %), with its router, allocator, input buffer, top and proof checks passing. None moved
+    the mean by more than the spread between seeds, so no RTL of these lands. The baseline at
+    seeds 112 and 212 is 2.1 and 1.3 points below its figures on `e6c1a5d`. The registered
+    switch bid is the main router change since, and its own effect on the torus was not
+    measured.
+
+    | change | seed 12 | seed 112 | seed 212 | mean | what moved |
+    |---|---|---|---|---|---|
+    | VC choice by next hop: of two adaptive VCs with a credit, the one whose last packet takes the same turn at the next router | 47.7 % | 47.3 % | 47.4 % | 47.5 % | adaptive credit waits at link inputs 0.226 to 0.169 per cycle, escape entries 10,241 to 8,579 |
+    | deeper adaptive bids: the second packet of A0 or A1 bids whenever its head cannot | 49.0 % | 45.9 % | 46.3 % | 47.1 % | link inputs without an output VC 9.5 to 11.5 % of cycles |
+    | both of the above | 48.4 % | 47.5 % | 47.0 % | 47.6 % | over six seeds (12 to 512) 47.0 % against 46.9 % |
+    | send side in which a packet without a host-input credit lets later ones pass (8 cut packets, oldest that can go leaves, cut order kept per host port for ordered packets and per transfer for DATA) | 47.8 % | 47.6 % | 46.8 % | 47.4 % | AXI read beats 80.3 to 80.7 %; the packets let through wait in the router's host inputs for dateline credits instead |
+    | the same with at most 4 of the 8 packets per host port | 46.5 % | 45.8 % | 45.7 % | 46.0 % | AXI read beats 77.9 % |
+
+    The deeper bid passes `ck_swalloc_bound.prove` with one ordered and one adaptive VC per input
+    (abc pdr, 34 to 41 minutes), so the failure at step 54 of the earlier version was in that
+    version's extra rule. The harness ages heads after 3 cycles, so the proof sees the wider
+    bids only briefly. Two what-if runs that change no landed design, at the same seeds:
+
+    | what-if | seed 12 | seed 112 | seed 212 | mean |
+    |---|---|---|---|---|
+    | PHY at 1 cycle each way instead of 20 (`+latency=1`) | 48.1 % | 48.1 % | 46.8 % | 47.7 % |
+    | input buffers of 42 packet slots and 384 flits, same reservations | 50.1 % | 50.0 % | 49.8 % | 50.0 % |
+
+    Only the larger buffer moves the figure (+2.8 points), and it still leaves 5 points to the
+    target. It needs a bank of 512 rows in `ck_ibuf`, a per-VC bound of 31 packets in the link
+    (whose 4-bit cumulative credit counters and proofs assume 10), and twice the input buffer
+    macros. With it the AXI read beats rise from 80 to 87 % of cycles and the host outputs hold
+    a flit not taken in 21 % of cycles instead of 17 %, so ejection becomes the next wait.
+  - Where the packet credits of a link input are (`+breakdown`, mean over nodes and over the
+    window of `torus_432_load_short`, seed 12, `b054d32`), out of 21 per input:
+
+    | input | on the wire | in the buffer | of which head without an output VC | of which head waiting on a joined or held output | on the way back | idle upstream | cycles from free to return | from free to next use |
+    |---|---|---|---|---|---|---|---|---|
+    | X+ | 1.73 | 5.17 | 2.97 | 1.57 | 1.59 | 12.51 | 26.9 | 239 |
+    | Y+ | 1.74 | 5.14 | 2.46 | 2.02 | 1.59 | 12.53 | 26.9 | 239 |
+    | Z+ | 0.84 | 1.46 | 0.52 | 0.67 | 0.76 | 17.94 | 25.9 | 636 |
+
+    The other inputs and seeds are within a few tenths. More than half of each link input's
+    credits sit unused at its sender, while about three packets in the same buffer wait for a
+    credit of the VC they need at the next hop, so the loss is in how the credits are split
+    between VCs and in demand, not in credits in flight. With the 1-cycle PHY
+    the wire and return shares fall to a third and the figure stays within the spread.
 - `torus_432_errors_short` cannot show the loss under errors. At one error in 100,000 words its
   error window sees 6 to 10 errors, each costing one replay on one link, which is far less than
   the change between two windows without errors. With windows of 6,000 and 8,000 cycles after
@@ -488,39 +534,46 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
   not proved against `ck_vcalloc`. The input buffer proofs are bounded at 8 and 9 steps, because the ninth step
   of the slot proof did not finish in several minutes. Link recovery after an ACK timeout, a
   repeated NAK or a keepalive is not covered, because those timers run 128 to 256 cycles.
-- `make pnr` passes for `ck_pwr`, `ck_obuf`, `ck_xbar`, `ck_link`, `ck_ibuf` and the reduced
-  `ck_vcalloc` only, so release 1.0 is not named. `ck_ibuf` passes with hold repaired to a 25 ps
-  margin after global routing (`HOLD_MARGIN_GRT=25`) and keeps 3.9 ps at the fast corner, on the
-  write-data pins of its macros, which the library gives a 50 ps hold time. 4,344 of its 20,884
-  cells are hold buffers, 1,108 endpoints of them flops that hold their value through a
-  multiplexer, because the library has no flop with an enable. `ck_swalloc` has not finished a layout on
-  the current RTL. The design before it failed setup by 143 ps after repair (-264 ps after clock
-  tree synthesis) on its paths from a `req` input to a `grant` or `take` output, because a
-  request passed an arbiter at the input and one at the output in the same cycle. Each input's
-  bid is now picked a cycle ahead and registered. A run of `make pnr UNIT=ck_swalloc` on an
-  intermediate RTL (27,185 cells after synthesis, 3,263 um2, 44 %)
-  reached -111 ps after clock tree synthesis and +0.1 ps after its repair, and +0.8 ps after
-  repair on global-route parasitics, and was stopped in detailed routing. The margin is that
-  thin because the unit run gives 700 ps to the logic on each side of these paths and launches
-  `req` from a flop clock 232 ps after the edge. The RTL that lands differs from that run in
-  the rule for picking an old head and in the lone-head test, which is now part of the request
-  and adds about one gate to the worst path, so the layout must be run again on it.
-  An earlier fix that registered only each input's VC gained 31 ps and did not land.
-  `ck_link` on `c5dd21a` (whose `ck_link` is the current one) routed with no DRC violation but
-  failed hold at BC by 17.4 ps on a `tx_flit` input to the replay macro's write data, whose
-  hold time is 50 ps, after a repair to 5 ps on global-route parasitics. Its macros already had
-  one clock gate each, so the fix was the flow's: the run on `04f4d6a` repairs hold to 25 ps
-  after global routing (`HOLD_MARGIN_GRT=25`) and passes, with the macro pins the worst hold
-  endpoints at BC (+9.3 ps on `wd_in`) and 2,296 more cells than the earlier x1 run, most of
-  them hold buffers (`doc/flow.rst`).
-  `ck_csr_reduced` did not finish detailed routing, and `ck_eject` and `ck_inject` stay above
-  36,000 cells at their smallest configurations (their fixed beat FIFOs, packet cutter and
-  tracker of 64, the smallest that maps to a macro), which this machine cannot route beside other
-  jobs. The reduced `ck_vcalloc` keeps one input port's logic of eight against the full output
-  state, so the fanout on its inputs is lower than in the unit. The reduced tops were not
-  simulated. `ck_pwr` and `ck_obuf` were laid out on earlier designs, `ck_link` with the x1 clock
-  gate cell that the wrapper no longer uses, and `ck_ibuf` on `e4ae9ea`, whose `ck_ibuf.sv` is the
-  one that lands.
+- `make pnr` does not pass for every unit, so release 1.0 is not named. Two units miss after
+  two attempts each, and one was never laid out:
+  - `ck_swalloc` routes on `b054d32`, whose RTL lands, but fails setup at the slow corner by
+    21.4 ps (setup -21.4 ps WC and +675.4 ps BC, hold +17.2 ps WC and +2.5 ps BC,
+    `make pnr UNIT=ck_swalloc NUM_CORES=2`). The design before it failed by 143 ps on its paths
+    from a `req` input to a `grant` or `take` output, because a request passed an arbiter at the
+    input and one at the output in the same cycle. Each input's bid is now picked a cycle ahead
+    and registered, which gained 122 ps. The margin left is thin because the unit run gives
+    700 ps to the logic on each side of these paths and launches `req` from a flop clock 232 ps
+    after the edge. An earlier fix that registered only each input's VC gained 31 ps and did not
+    land.
+  - `ck_csr_reduced` did not end detailed routing in either attempt (on `0cd5ef3` at the default
+    settings, and on `04f4d6a` at `CORE_UTIL=30 PLACE_DENS=0.40`), both stopped with several
+    thousand violations left after its first iteration. Its best figures are those of global
+    routing: setup +497.2 ps and hold +5.1 ps at WC, no overflow.
+  - `ck_inject_reduced` (37,645 cells after synthesis) was never laid out, because each layout
+    of this size needs a machine of its own for three to four hours.
+  - `ck_eject_reduced`, at its first attempt on `b054d32`, routes with no DRC violation and
+    meets setup (+622.4 ps WC, +990.4 ps BC) but fails hold at the fast corner by 10.5 ps
+    (+40.8 ps WC), from `h0_hdr_q[125]` to the write-data pin of the tracker macro, whose hold
+    time is 50 ps. Its next run is the one with `HOLD_MARGIN_GRT=25` that made `ck_ibuf` and
+    `ck_link` pass.
+  `ck_ibuf` passes with hold repaired to a 25 ps margin after global routing
+  (`HOLD_MARGIN_GRT=25`) and keeps 3.9 ps at the fast corner, on the write-data pins of its
+  macros, which the library gives a 50 ps hold time. 4,344 of its 20,884 cells are hold
+  buffers, 1,108 endpoints of them flops that hold their value through a multiplexer, because
+  the library has no flop with an enable. `ck_link` passes the same way (`HOLD_MARGIN_GRT=25`),
+  with the macro pins the worst hold endpoints at BC (+9.3 ps on `wd_in`). The reduced
+  `ck_vcalloc` keeps one input port's logic of eight against the full output state, so the
+  fanout on its inputs is lower than in the unit. `ck_pwr`, `ck_obuf` and `ck_xbar` were laid
+  out on earlier commits, and their RTL, with every module and package part they use, is the
+  same on `b054d32` (the `ck_obuf` run chose its reference flop by an older constraint rule).
+- Each reduced top is linted, elaborated and simulated at its size: `inject_unit_reduced_random`,
+  `eject_unit_reduced_nack` and `csr_reduced_first_cycle` run the unit benches at the tops'
+  configurations, and `ck_vcalloc_reduced`, whose unit keeps the full configuration, is not
+  simulated as a top (its tie-off of ports 1 to 7 is not exercised). At the reduced sizes
+  Verilator finds 17 truncated connection indexes in `ck_inject` and 68 in `ck_eject` (6-bit
+  connection and 8-bit tracker indexes into tables of 4 and 64 entries), which are waived for
+  those tops only (`syn/pnr_reduced.vlt`). The index widths follow the full configuration, not
+  the table sizes.
 - `make gate-test` covers each unit netlist in its own run, not the whole block at once, which
   is too slow in both simulators. The flow synthesizes `ck_obuf` and `ck_ibuf` for port X+ only,
   so the two host outputs and the inputs other than X+ keep their RTL in that test. The
@@ -539,32 +592,31 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
   `rst_n` low over at least one clock edge. `csr_first_cycle` reads every register in the first
   cycle after a reset, and `top_first_cycle_regs` does so at the top level on six initial states
   (the rows `_s71` to `_s75` with it).
-- `.ci/run` does not yet fit a two-core machine with every row passing. A trial built every
-  bench with `--unroll-count 4`, the benches other than the torus at `-O1` instead of `-O0`, and
-  the file holding a test's own sequence (an initial block with its tasks inlined, 130,000
-  lines in the torus bench) at `-O0`. On a clean clone with an empty HOME under `taskset -c 2,3`,
-  with the registered switch bid of this design, `.ci/run` then took 78 minutes (4,694 s: builds
-  3,390 s, tests 2,641 s, lint, elab and proofs 2,255 s and planted faults 1,081 s of holding
-  cores), against more than 140 minutes before. Each change kept the output of the rows it was
-  measured on (`router_throughput` 53 to 14 CPU s, `top_node_reset` 94 to 26.5 CPU s, the torus
-  test process 782 to 53 CPU s to compile). But `csr_first_cycle` and `pwr_unit_random` failed
-  in that run and in the same run without the switch allocator change (`csr_first_cycle`: 283
-  addresses held a value before the reset in traffic, fewer than it requires; `pwr_unit_random`:
-  port 0 never gated, no requests on it). Both rows depend on the random initial state and
-  stimulus, which the new build options change. Why was not traced in time, so the options did
-  not land, and CI runs with the options of the run of `78cd2ad` below.
-- On a clean clone of `78cd2ad` with an empty HOME under `taskset -c 0,1`, beside synthesis,
-  power and layout runs on the other six cores, `.ci/run` had not finished after 140 minutes,
-  when it was stopped, with no test failed. On `e17ea2c` the same run took 131 minutes.
-- The work of `.ci/run` was cut as below on `e6c1a5d`.
+- The benches are verilated with `--unroll-count 4` and built at `-O1`, with each test's long
+  sequence process at `-O0`. Verilator 5.052 keeps only the last turn's write of a loop that is
+  not unrolled, in an initial block or in a task or always block that waits, when the loop
+  assigns parts of one packed variable with `<=`. With these options that fault broke
+  `csr_first_cycle` and `pwr_unit_random`, whose stimulus tasks now build each value in a local
+  variable and assign it whole. We found no other such loop in the benches, by reading their
+  syntax trees and by searching the generated C++ for a delayed write inside a loop, but no
+  check in CI looks for one, so a new bench loop of that form would drive wrong stimulus.
+- `.ci/run` runs on two cores in 62 minutes (3,747 s, 369 passed, 0 failed, on a clean clone of
+  `8edb507` with an empty HOME under `taskset -c 0,1`, while layout, gate-level and torus runs
+  held the other six cores). The work was builds 3,842 s, tests 1,399 s, lint, elab and proofs
+  1,534 s and planted faults 705 s of held cores, and coverage 3 s. The same run on `52d7097`,
+  with the same options but without the three reduced-size rows, took 40 minutes (2,415 s)
+  while the other cores were loaded more heavily, so the time on a shared machine varies by a
+  half. `8edb507` differs from the design that lands only in the torus bench's credit table
+  and the gate-level test's file lists. Before these options a run on `e17ea2c` took 131
+  minutes.
+- Before the build options above, the work of `.ci/run` was cut as below on `e6c1a5d`.
   Each change was measured on the item it targets, in CPU seconds, because the shared machine
-  ran several other jobs and its wall-clock times were three to four times the CPU times. The
-  "before" column is the two-core run above.
+  ran several other jobs and its wall-clock times were three to four times the CPU times.
 
   | change | before | after | measured by |
   |---|---|---|---|
   | the 9-node torus rows run on the 32-node build, whose nodes beyond the torus of a row get no clock | 983 s for the 9-node build | no build, and the 9-node rows take about 40 % more CPU time (140 s against 101 s for three rows) | `torus_331_random`, `torus_421_tornado_load` and `torus_resets` on both builds, same output |
-  | loops of more than four turns stay loops in the torus bench's own model (`-TOPFLAGS` in `dv/torus/build.flags`) | 68 MB of C++ in that model, its largest file over 1,240 CPU s at `-O2` (stopped unfinished) | 44 MB, its largest file 782 CPU s, the whole build 1,705 CPU s with the node block from ccache | the compile of the model with and without the flag |
+  | loops of more than four turns stay loops in the torus bench's own model (since then in every bench) | 68 MB of C++ in that model, its largest file over 1,240 CPU s at `-O2` (stopped unfinished) | 44 MB, its largest file 782 CPU s, the whole build 1,705 CPU s with the node block from ccache | the compile of the model with and without the flag |
   | the router, eject and link benches carry the assertions of `dv/formal`, and the assertion rows share their builds | 450, 94 and 87 s for the three assertion builds | no builds; the 31 router and assertion rows took 982 CPU s with the router's verilation, against 1,087 s on two cores before | `make test` of every router, eject and link row, all passed |
   | M01 to M07, M11, M12, M15 and M16 run an input buffer or allocator unit test instead of a router test, so each rebuilds a unit bench and not the router bench | about 135 s a row (36 minutes for the 16 router rows), and 379 s for M13, which recompiled every router object | 469 CPU s for the eleven rows together | `mutants.py find` and `run` of each row, all killed |
 
@@ -577,9 +629,9 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
   bench was left as two builds. Its small-tracker variant differs in the configuration of every RTL unit, which is two thirds of the top bench's
   144 MB of C++, so one build with both configurations would save about a third of a build. Its
   test process is one 21 MB function that gcc compiles in 118 CPU seconds at `-O0`, and Verilator
-  5.052 cannot be told to keep the test tasks out of it from a configuration file. With about
-  1,000 s for the rows added since, these cuts were expected to bring the two-core time to
-  about 117 minutes, and the run above shows that they did not.
+  5.052 cannot be told to keep the test tasks out of it from a configuration file. With the rows
+  added since, a two-core run of `78cd2ad` still had not ended after 140 minutes, and the build
+  options above brought it under the limit.
 - The new two-node rows for the link, power and host gaps (wake errors, partner reset with lost
   words and packets, `partner_fresh`, idle entry with a credit return outstanding, the longest
   wake delay, quiet and lightly loaded links, the `nack_sent` interrupt, a clearing write at the
