@@ -139,7 +139,7 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | 4 x 4 x 2 torus at full offered load, host ends, mean over nodes | none set | AXI read beats in 80.1, 83.6 and 82.1 % of cycles, write beats in 80.1, 83.3 and 81.8 %, each host output holding a flit the interface does not take in 16.8 to 19.0 % of cycles (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `torus_432_offered_100_<seed>` |
 | 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 66.1, 67.1 and 66.4 % of bisection capacity at full offered load, 55.0 % at all three seeds with 55 % offered; no loss, duplication, reordering or illegal route (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.677, transpose 0.659 (24 nodes send), complement 0.532, nearest neighbour 0.954, hot spot 0.220; no loss, duplication or deadlock (on `b054d32`, whose RTL lands) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
-| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | none measured: 47.6 % without and 47.6 % with errors (100,000-cycle windows, same seed, 88 words with injected errors, 2,318 words replayed, on `b054d32`); 2.0 % on an earlier design, within the drift between windows | `make torus` (`torus_432_load_errors`) |
+| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | -0.1 % (no loss): 47.6 % without and 47.6 % with errors (100,000-cycle windows, same seed, 88 words with injected errors, 2,318 words replayed, on `b054d32`); 2.0 % on an earlier design, within the drift between windows | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +352.3 ps (706,629 cells, 151,379 um2) on `b054d32`, whose RTL lands | `make synth` |
 | idle power over power under load | at most 10 % | 14.1 % on `b054d32`, whose RTL lands (14.2 % on `78cd2ad`, 38.18 mW load, 5.41 mW idle) | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
@@ -535,7 +535,7 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
   of the slot proof did not finish in several minutes. Link recovery after an ACK timeout, a
   repeated NAK or a keepalive is not covered, because those timers run 128 to 256 cycles.
 - `make pnr` does not pass for every unit, so release 1.0 is not named. Two units miss after
-  two attempts each, and one was never laid out:
+  two attempts each, one misses at its first and one was never laid out:
   - `ck_swalloc` routes on `b054d32`, whose RTL lands, but fails setup at the slow corner by
     21.4 ps (setup -21.4 ps WC and +675.4 ps BC, hold +17.2 ps WC and +2.5 ps BC,
     `make pnr UNIT=ck_swalloc NUM_CORES=2`). The design before it failed by 143 ps on its paths
