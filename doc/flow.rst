@@ -42,9 +42,10 @@ We note three limits of timing before placement:
 - ABC buffers a high-fanout net as a serial chain of ``BUFx2`` cells, which adds several hundred
   picoseconds that a placed buffer tree would not.
 
-We timed the ``ck_router`` module of the block's netlist alone, with ``syn/constraints.sdc`` on
-its own ports, to compare with a synthesis of ``ck_router`` alone that had given +615 ps. It
-gives -709 ps on the same path as the whole block, from an output unit's credit state through
+On the design of ``b9963b0``, whose block then failed setup, we timed the ``ck_router`` module
+of the block's netlist alone, with ``syn/constraints.sdc`` on its own ports, to compare with a
+synthesis of ``ck_router`` alone that had given +615 ps. It gave -709 ps on the same path as the
+whole block, from an output unit's credit state through
 ``ck_vcalloc`` and ``ck_swalloc`` to an input buffer's bid (``ck_obuf 110 > ck_vcalloc 804 >
 ck_swalloc 1504 > ck_ibuf 983``). The path never leaves ``ck_router``, so the delays on its ports
 and the power manager's clock enables play no part, and the configuration is the same at both
@@ -58,8 +59,8 @@ Layout
 
 ``make pnr UNIT=name`` takes one unit of ``ck_icn`` at its full size through the stock OpenROAD
 flow on ASAP7, from synthesis to the routed and extracted layout, under
-``build/pnr/results/asap7/name``. The whole block is about 723,000 cells, far past the 40,000
-up to which a block is laid out whole, so it is laid out unit by unit. Every run uses
+``build/pnr/results/asap7/name``. The whole block has 706,629 cells after ``make synth`` of
+``b054d32``, far past the 40,000 up to which a block is laid out whole, so it is laid out unit by unit. Every run uses
 the same ``syn/pnr.mk`` and the same ``syn/constraints.sdc`` as ``make synth``, with only the top
 module changed. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
 timed in every step after placement. SRAM macros are placed with a 2 um halo. A run takes two
@@ -169,41 +170,58 @@ eight cores. Cells are counted without fill, tap and decap cells, with hold buff
 includes the macros. Slack is in picoseconds, from the extracted layout, or from global-route
 parasitics where detailed routing had not ended.
 
-============  ======  ========  ======  ========  =======  ========  =======  =================  =========
-unit          cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing            result
-============  ======  ========  ======  ========  =======  ========  =======  =================  =========
-ck_obuf        9,905   1,314.9  45.5 %     386.4     11.3    1081.7      2.9  routed, 0 DRC      pass
-ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  routed, 0 DRC      pass
-ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass
-ck_xbar       16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
-ck_ibuf       20,884   7,975.2  37.2 %      67.7     39.6     698.8      3.9  routed, 0 DRC      pass
-ck_link       17,500   3,982.6  28.0 %     830.6     44.0    1068.8      9.3  routed, 0 DRC      pass
-ck_link (x1)  15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass
-ck_swalloc    27,185   3,263.0  44.0 %       0.8                                global route       stopped
-============  ======  ========  ======  ========  =======  ========  =======  =================  =========
+==========  ======  ========  ======  ========  =======  ========  =======  =================  =========
+unit        cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing            result
+==========  ======  ========  ======  ========  =======  ========  =======  =================  =========
+ck_pwr       1,769     219     44 %      459      7.5       922      2.6    routed, 0 DRC      pass
+ck_obuf      9,905   1,314.9  45.5 %     386.4     11.3    1081.7      2.9  routed, 0 DRC      pass
+ck_xbar     16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
+ck_ibuf     20,884   7,975.2  37.2 %      67.7     39.6     698.8      3.9  routed, 0 DRC      pass
+ck_link     17,500   3,982.6  28.0 %     830.6     44.0    1068.8      9.3  routed, 0 DRC      pass
+ck_swalloc  28,677                       -21.4     17.2     675.4      2.5  routed             fail
+==========  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
-The commands, the design each run was on and the run times were:
+The ``ck_pwr`` figures are kept to the precision of the run's summary, and the ``ck_swalloc`` row
+gives its cells after synthesis. The RTL of ``ck_pwr``, ``ck_obuf``, ``ck_xbar``, ``ck_link`` and
+``ck_swalloc``, with every module and package part they use, is that of ``b054d32``, which
+lands. ``ck_ibuf`` was laid out on ``e4ae9ea``, before its macros took their clock through one
+gate from the free clock (``b75dd2b``), and has not been laid out since. The commands, the design
+each run was on and the run times were:
 
 ==========  ===================================================================  ===========  =============
 unit        command                                                              design       run time
 ==========  ===================================================================  ===========  =============
-ck_obuf     ``make pnr UNIT=ck_obuf NUM_CORES=2``                                earlier      68 min
 ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                 ``c5dd21a``  23 min
+ck_obuf     ``make pnr UNIT=ck_obuf NUM_CORES=2``                                earlier      68 min
 ck_xbar     ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``                   ``58b7a99``
 ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``e4ae9ea``  184 min
             ``HOLD_MARGIN_GRT=25 CTS_SNAPSHOTS=1``
 ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``04f4d6a``  90 min
             ``HOLD_MARGIN_GRT=25``
-ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``5e7785a``  65 min
-ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             see below    stopped, 51 min
+ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             ``b054d32``
 ==========  ===================================================================  ===========  =============
 
-- The reference flop of ``ck_obuf`` was chosen among the flops without an asynchronous reset
+The ``ck_obuf`` run was made before ``6fd34c9`` on an RTL that is unchanged since. It chose its
+reference flop by the older rule described below. The runs below were made on earlier designs
+and are kept because the notes that follow refer to them:
+
+============  ======  ========  ======  ========  =======  ========  =======  =================  =========  =====================
+run           cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing            result     design
+============  ======  ========  ======  ========  =======  ========  =======  =================  =========  =====================
+ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  routed, 0 DRC      pass       before ``6fd34c9``
+ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass       before ``74e0704``
+ck_link (x1)  15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass       ``5e7785a``, 65 min
+ck_swalloc    27,185   3,263.0  44.0 %       0.8                                global route       stopped    intermediate, 51 min
+============  ======  ========  ======  ========  =======  ========  =======  =================  =========  =====================
+
+- The ``ck_pwr`` that lands was laid out on ``c5dd21a`` with the reference flop rule given
+  above. Two runs of an earlier ``ck_pwr`` show why the rule counts flops with an asynchronous
+  reset. The reference flop of ``ck_obuf`` was chosen among the flops without one
   (``out_flit[0]``). The first ``ck_pwr`` run found no such flop and so timed every input from
-  the ideal edge, as the earlier constraints did, and the flow added 238 hold buffers. The second
-  run (``ref``) counts flops with an asynchronous reset as well, which is the rule given above.
-  It needed 71 hold buffers, and its setup slack is lower because its inputs are launched from
-  the reference flop, about 100 ps (WC) after the edge.
+  the ideal edge, as the earlier constraints did, and the flow added 238 hold buffers. The
+  second run (``ref``) counted flops with an asynchronous reset as well. It needed 71 hold
+  buffers, and its setup slack is lower because its inputs are launched from the reference
+  flop, about 100 ps (WC) after the edge.
 - ``ck_obuf`` passes every check of ``syn/pnr_report.tcl``. The flow added 1,204 hold buffers
   after clock tree synthesis, where the clock reaches the flops 140 ps to 164 ps (WC) after the
   port. The run took 68 minutes, 50 of them in detailed routing.
@@ -295,42 +313,53 @@ ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                            
 - ``ck_swalloc`` picks each input's bid a cycle ahead and registers it, so in the cycle of the
   grant a request passes only the output's age arbiter, and the test of whether a pick's request
   still stands joins the grant after the arbiter. Only a header that reaches an idle input alone
-  bids from the requests of its own cycle. OpenSTA on the unit's synthesis netlist of an
-  intermediate RTL (WC, ideal clock) gives +489 ps from ``req`` to ``grant`` against +127 ps for
-  the design before it, +444 ps from ``req`` to the pick registers and +907 ps from registers to
-  outputs. The RTL that lands was not synthesized. It adds the test for a lone head to that
-  head's request, about one gate on the worst path. The worst paths run
-  from the head ports of an idle input through its lone-head request and the output arbiter to
-  another input's ``grant``. In the layout run the worst slack after clock tree synthesis was
-  -111 ps before repair and +0.1 ps after it (-264 and -143 ps on the design before), with the
-  reference flop's clock 232 ps late, and +0.8 ps after the repair on global-route parasitics.
-  The run was stopped in detailed routing. It was made on the intermediate RTL, and the RTL that
-  lands differs from it only in the rule for picking an old head and in testing for a lone head
-  in the request. The row gives the cells after
-  synthesis and the area and slack after global routing.
+  bids from the requests of its own cycle. The worst paths run from the head ports of an idle
+  input through its lone-head request and the output arbiter to another input's ``grant``.
   Inside the block the same paths end in the input buffers, the output units' credit counters
-  and ``ck_router``'s counters. ``make gate-test GATE_UNIT=ck_swalloc`` passed on the netlist of
-  the design before (29,325 cells, 465 s build, 8 s run) and was not rerun.
+  and ``ck_router``'s counters.
+- The ``ck_swalloc`` of ``b054d32`` routes but fails setup at WC by 21.4 ps. The unit run gives
+  700 ps to the logic on each side of these paths and launches ``req`` from the reference flop,
+  whose clock arrives 232 ps after the edge, so the margin left is thin. The design before the
+  registered bid failed by 143 ps after the repair that follows clock tree synthesis, on its paths from a ``req`` input to
+  a ``grant`` or ``take`` output, because a request passed an arbiter at the input and one at the
+  output in the same cycle. Registering the pick gained 122 ps. An earlier fix that registered
+  only each input's VC gained 31 ps and did not land.
+- The ``ck_swalloc`` row of the earlier runs was made on an intermediate RTL, which differs from
+  the one that lands only in the rule for picking an old head and in testing for a lone head in
+  the request. OpenSTA on its synthesis netlist (WC, ideal clock) gave +489 ps from ``req`` to
+  ``grant`` against +127 ps for the design before it, +444 ps from ``req`` to the pick registers
+  and +907 ps from registers to outputs. In its layout the worst slack after clock tree synthesis
+  was -111 ps before repair and +0.1 ps after it (-264 and -143 ps on the design before), and
+  +0.8 ps after the repair on global-route parasitics. It was stopped in detailed routing, and
+  its row gives the cells after synthesis and the area and slack after global routing.
+- ``make gate-test GATE_UNIT=ck_swalloc`` passes on the netlist of ``b054d32`` (see Gate-level
+  simulation).
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
-The whole block after synthesis (``make synth`` of ``78cd2ad``, whose RTL is the current one)
-has the following cells per unit, with macros counted as cells and included in the area:
+The whole block after synthesis (``make synth`` of ``b054d32``, whose RTL lands) has the
+following cells per unit, with macros counted as cells and included in the area. The slack is
+that of the worst setup path ending in the unit at WC, and for ``ck_xbar``, which has no
+registers, of the worst path through it.
 
-==========  =========  =======  ==========
-unit        instances  cells    area um2
-==========  =========  =======  ==========
-ck_inject           1  158,895    24,013.0
-ck_ibuf             8  122,520    59,511.3
-ck_eject            1  109,329    17,470.1
-ck_vcalloc          1   78,166     8,325.0
-ck_link             6   74,326    21,133.3
-ck_obuf             8   62,283     8,918.8
-ck_csr              1   50,235     6,595.4
-ck_swalloc          1   29,114     3,125.8
-ck_xbar             1   13,389     1,506.8
-others                   7,141       843.6
-total                  705,398   151,443.2
-==========  =========  =======  ==========
+==========  =========  =======  ==========  ==========
+unit        instances  cells    area um2    slack ps
+==========  =========  =======  ==========  ==========
+ck_inject           1  159,656    24,007.6       490.2
+ck_ibuf             8  122,443    59,529.9       893.2
+ck_eject            1  110,286    17,456.2       984.8
+ck_vcalloc          1   77,978     8,263.9       524.9
+ck_link             6   74,326    21,133.3     1,535.9
+ck_obuf             8   62,283     8,918.8       671.8
+ck_csr              1   49,726     6,535.0     1,078.9
+ck_swalloc          1   29,401     3,184.1       510.0
+ck_xbar             1   13,389     1,506.8     1,221.5
+others                   7,141       843.6       352.3
+total                  706,629   151,379.3       352.3
+==========  =========  =======  ==========  ==========
+
+The others are ``ck_router``'s own logic and clock gates (4,119 cells, +377.0 ps), ``ck_pwr``
+(1,496 cells, +1,683.3 ps), and ``ck_icn`` with its reset synchronizer (1,526 cells). The worst
+path of the block starts in ``ck_csr`` and ends at an AXI output through ``ck_inject``.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -347,22 +376,24 @@ A top is laid out like a unit, for example:
 
    make pnr UNIT=ck_csr_reduced NUM_CORES=2
 
-The configurations and their cells after synthesis in the layout flow are:
+The configurations and their cells after synthesis are given below. The full size is the unit
+in ``make synth`` of ``b054d32``. The reduced size is the top after synthesis in the layout flow
+on ``0cd5ef3``, where the tops were added, and for ``ck_eject_reduced`` on ``b054d32``.
 
 ==================  ===================================================  =======  =======
 top                 configuration (full size in parentheses)             full     reduced
 ==================  ===================================================  =======  =======
-ck_inject_reduced   4 send connections (64), 4 transfer entries (64),    159,559   37,645
+ck_inject_reduced   4 send connections (64), 4 transfer entries (64),    159,656   37,645
                     2 descriptors per command queue (8)
-ck_eject_reduced    64 tracker entries (256), 4 receive connections      104,291   36,258
+ck_eject_reduced    64 tracker entries (256), 4 receive connections      110,286   37,159
                     (64), 4 write bursts in flight (8)
-ck_csr_reduced      4 send and 4 receive connections (64 each)            50,920   27,053
-ck_vcalloc_reduced  input port 0 of 8                                     78,066    9,989
+ck_csr_reduced      4 send and 4 receive connections (64 each)            49,726   27,053
+ck_vcalloc_reduced  input port 0 of 8                                     77,978    9,989
 ==================  ===================================================  =======  =======
 
 The tops take their configurations from one function, ``ck_reduced_cfg``, which changes only
-the fields in the table. The full-size figures are those of ``make synth``. We chose the smallest counts that still
-exercise each structure, and we note what does not scale:
+the fields in the table. We chose the smallest counts that still exercise each structure, and
+we note what does not scale:
 
 - ``ck_inject`` keeps its four command queues, because the queue number is two bits wide, and
   its limit of 8 reads, because the staging RAM must stay 64 x 256 to map to its macro. The
@@ -441,13 +472,13 @@ ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=2``              
   average use. Its figures above are from global-route parasitics. Detailed routing ended its
   first iteration with 7,721 violations 36 minutes after it started and used up to 9.0 GB. It
   was stopped 48 minutes after it started, halfway through its second iteration with 5,599
-  violations, when these results were due.
+  violations.
 - A run of ``04f4d6a`` (``make pnr UNIT=ck_csr_reduced NUM_CORES=2 CORE_UTIL=30
   PLACE_DENS=0.40``) added 2,332 hold buffers after clock tree synthesis and 7 after global
   routing, which ended without overflow at 13.8 % average use in 11 minutes. On global-route
   parasitics setup was +497.2 ps and hold +5.1 ps (WC). Detailed routing ended its first
   iteration with 7,231 violations after 41 minutes, with a peak of 10.0 GB, and had not ended
-  when these results were due, 83 minutes after the run started.
+  83 minutes after the run started, when it was stopped.
 - ``ck_eject_reduced`` (commit ``b054d32``, 37,159 cells after synthesis) routed with no DRC
   violation and met setup, but failed hold at BC by 10.5 ps. Clock tree synthesis found 4,452
   endpoints below the 5 ps margin and added 4,405 hold buffers, and global routing added 9
@@ -463,7 +494,8 @@ ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=2``              
   ``wd_in[59]``, fed from ``h0_hdr_q[125]``, so a register to macro path lost about 16 ps of
   hold between global and detailed routing. A run with ``HOLD_MARGIN_GRT=25``, as for
   ``ck_ibuf`` and ``ck_link``, was not made.
-- ``ck_inject_reduced`` was not laid out, because no layout slot was left for it.
+- ``ck_inject_reduced`` was not laid out, because a layout of this size needs a machine of its
+  own for three to four hours.
 
 Gate-level simulation
 ---------------------
@@ -510,7 +542,7 @@ intermediate file, and the layout flow reads the same file.
 The top bench reads a few nets inside the units, which a netlist flattens or renames. The power
 test counts the edges of the gated clocks of ``ck_pwr`` and of the read register of ``ck_csr``,
 so the bench leaves those probes out when either netlist replaces the RTL. The test
-``rx_timeout_held`` reads the tracker's free count in ``ck_eject`` and fails on that netlist.
+``top_rx_timeout_held`` reads the tracker's free count in ``ck_eject`` and fails on that netlist.
 Only ``single`` runs in ``gate-test``.
 
 ``ck_obuf`` and ``ck_ibuf`` also take their port as a parameter, and the flow synthesizes them
@@ -693,8 +725,8 @@ figure undercounted the clock power of every gated flop, and the later one still
 whose net is slow enough, so neither is a clean figure. The per-unit split of the rise was not
 measured, because the per-unit figures of the earlier run were not kept and its netlist was not
 rebuilt. ``syn/power.tcl`` now sets a slew of zero, that of the ideal clock, on every pin of the
-clock network, so the figure no longer depends on the gate's drive. Its load figure should be at
-or above 27.58 mW.
+clock network, so the figure no longer depends on the gate's drive. With it the load figure of
+``78cd2ad`` is 38.18 mW.
 
 OpenSTA derives a clock gate's output rate from the probability that its enable is high, which
 it propagates through the enable's logic with every input taken as independent, and it adds
@@ -712,10 +744,10 @@ Tests and planted faults
 start as soon as its build is done. Builds and tests share the machine's cores, and a test of a
 testbench built with ``--threads N`` takes N cores. A compile takes the free cores, up to half
 of the machine, instead of waiting for a fixed number. A hierarchical build holds two cores and
-runs up to half the machine's jobs, because it verilates its blocks mostly one at a time. The
-two torus sizes share their node block, whose C++ is the same in both, so they build one after
-the other, and with ccache (as ``.ci/run`` sets it) the second can take the block's objects from
-the first.
+runs up to half the machine's jobs, because it verilates its blocks mostly one at a time.
+Benches with the same top, the same expanded file list and the same build flags share one build,
+so the torus rows of both sizes (``tb_9.f`` reads ``tb_32.f``) and the assertion rows of the
+link, eject and router benches need no build of their own.
 
 Work starts in order of its expected length, so the longest chain of build and test starts
 first. A bench's chain is its build and then its longest test, or all of its tests spread over
@@ -781,7 +813,7 @@ the table.
 --with-tests``, which runs every test and every planted fault on the same cores, and ends with the
 total ``N passed, N failed``. Each proof task takes one core, and the longest start first.
 Compiles go through ccache, whose cache starts empty in a fresh clone, so it saves only the C++
-that two benches share, such as the node block of the two torus sizes.
+that two builds have in common.
 
 On two cores (``taskset -c 0,1``, clean clone with an empty HOME, design of ``8edb507``) a run
 took 62 minutes, with both cores busy throughout, while other jobs held the machine's other six
