@@ -18,8 +18,9 @@ with its bench and seed.
      - two ``ck_icn``
      - two nodes on an X ring of two through PHY models, every host port model per node
    * - ``dv/torus``
-     - up to 32 ``ck_icn``
-     - any torus up to 4 x 4 x 2, load, error and traffic pattern runs
+     - up to 32 ``ck_icn``, or 32 nodes of ``ck_router``, six ``ck_link`` and ``ck_pwr``
+     - any torus up to 4 x 4 x 2, load, error and traffic pattern runs, and the network alone
+       with host ports fed and drained at line rate (``ck_net_tb``)
    * - ``dv/router``
      - ``ck_router``
      - routing rules, arbitration, latency and throughput of one router
@@ -32,6 +33,9 @@ with its bench and seed.
    * - ``dv/router_alloc``, ``dv/router_unit``, ``dv/crc``
      - allocators, ``ck_ibuf``, the sideword
      - unit checks of the hardest pieces
+   * - ``dv/formal``
+     - ``ck_link``, ``ck_eject``, ``ck_router``
+     - rows of the link, eject and router benches that run the concurrent forms of the proofs
 
 Torus traffic patterns
 ----------------------
@@ -128,8 +132,8 @@ Accepted load per pattern
 The accepted load of a pattern is counted as in the torus throughput measurement of the
 specification, as flits delivered per cycle per node, and is shown beside the uniform random
 saturation rate of the 4 x 4 x 2 torus (1.9375 flits per cycle per node). The 55 % target holds
-for uniform random traffic only, so these figures have no target. We ran the long rows on the
-current design, 17,000 cycles after 3,000 of warm-up.
+for uniform random traffic only, so these figures have no target. We ran the long rows in
+``make torus`` on ``b054d32``, whose RTL lands, 17,000 cycles after 3,000 of warm-up.
 
 .. list-table::
    :header-rows: 1
@@ -141,46 +145,48 @@ current design, 17,000 cycles after 3,000 of warm-up.
      - cycles
      - run time
    * - ``torus_432_tornado_load``
-     - 0.655
-     - 33.8 %
-     - 5,674
-     - 27,959
-     - 305 s
+     - 0.677
+     - 35.0 %
+     - 6,056
+     - 28,112
+     - 1,520 s
    * - ``torus_432_transpose_load``
-     - 0.668 (24 nodes send)
-     - 34.5 %
-     - 1,324
-     - 26,759
-     - 281 s
+     - 0.659 (24 nodes send)
+     - 34.0 %
+     - 1,170
+     - 26,912
+     - 1,252 s
    * - ``torus_432_complement_load``
-     - 0.551
-     - 28.4 %
-     - 6,842
-     - 28,859
-     - 231 s
+     - 0.532
+     - 27.5 %
+     - 7,848
+     - 28,012
+     - 1,372 s
    * - ``torus_432_neighbour_load``
-     - 0.960
-     - 49.5 %
-     - 1,562
-     - 27,959
-     - 306 s
+     - 0.954
+     - 49.2 %
+     - 1,845
+     - 29,312
+     - 1,454 s
    * - ``torus_432_hotspot_load``
-     - 0.216
-     - 11.1 %
-     - 1,993
-     - 66,959
-     - 557 s
+     - 0.220
+     - 11.3 %
+     - 2,235
+     - 69,612
+     - 504 s
 
 Every row delivered every message once and in order, and every drop to escape found the
-downstream escape buffer empty. Under the hot spot the busiest host outputs carried 0.59 and 0.53
+downstream escape buffer empty. Under the hot spot the busiest host outputs carried 0.58 and 0.56
 flits per cycle, together about one payload flit per cycle, which is what the node's one AXI write
 channel takes. The command ports of the senders were stalled in 99.8 % of the cycles, because a
 command waits in its queue until its connection's window has room, so the traffic to other nodes
-slowed as well, and the drain after the window took 44,000 cycles. The run times are wall-clock
-seconds on the shared machine at a load average of about 16.
+slowed as well, and the drain after the window took about 46,000 cycles. The run times are
+wall-clock seconds on the shared machine. The first four rows ran at a load average of 21 to 34,
+and the hot spot row was run again alone from the same build once the load had fallen.
 
 The short rows ran with ``python3 scripts/run_tests.py --jobs 2 --tests 'torus_'``, together
-with the other torus rows, on the current design, and all 25 passed. Under back-pressure the
+with the other torus rows, on the RTL of ``2936afe``, an earlier design, and all 25 passed. They
+passed again in the ``.ci/run`` of ``35d69db``, but the figures below were not taken again. Under back-pressure the
 hosts limit the accepted load of the load rows, so those figures show how far each pattern was
 pushed, not what the network can carry.
 
@@ -220,7 +226,7 @@ pushed, not what the network can carry.
 
 The load figures are flits per cycle per node over the 6,000-cycle window. Every adaptive row
 dropped packets to escape (from 74 to 2,387 drops per row), each time into an empty escape buffer.
-We ran two planted faults of ``dv/mutants/mutants.tsv`` against five adaptive rows
+On the same design we ran two planted faults of ``dv/mutants/mutants.tsv`` against five adaptive rows
 (``torus_222_complement_random_rdv``, ``torus_421_tornado_random_rdv`` and the adaptive load rows of
 tornado, complement and hot spot) with ``python3 scripts/mutants.py find``.
 
@@ -380,8 +386,8 @@ table arrays, one per reset, after a reset alone and after a reset in mid-traffi
 Results
 -------
 
-We measured with ``.ci/run``, whose ``make coverage MERGE_ONLY=1`` merges the data of the test
-run of every row of ``dv/*/tests.list`` except the torus rows (183 runs).
+We measured with ``.ci/run`` on ``35d69db``, whose ``make coverage MERGE_ONLY=1`` merges the data
+of the test run of every row of ``dv/*/tests.list`` except the torus rows (264 runs).
 
 .. list-table::
    :header-rows: 1
@@ -391,13 +397,13 @@ run of every row of ``dv/*/tests.list`` except the torus rows (183 runs).
      - measured
    * - RTL lines
      - 90 %
-     - 97.6 % (2,646 of 2,710)
+     - 98.1 % (2,947 of 3,005)
    * - RTL branches
      - 90 %
-     - 97.4 % (970 of 996)
+     - 98.0 % (1,037 of 1,058)
    * - cover points hit
      - all
-     - 81 of 81
+     - 84 of 84
 
 - ``c_write_decerr`` is hit by ``eject_unit_errors``, which answers one burst with DECERR.
 - An earlier form of one low-power point, LP_REQ sent with a region due, can never be hit,
@@ -410,8 +416,10 @@ coverage ran for over 16 minutes on two cores without finishing.
 CI time
 ~~~~~~~
 
-On this shared machine, rows built with line coverage took 1.5 times as long as the same rows in
-builds without it (1,945 s against 1,314 s over 84 rows, from 1.7 to 1.85 times for the top,
-router, link and interface benches). Build times were within the spread of the machine's load.
-Merging and checking 183 data files takes 7 s. A full ``.ci/run`` with coverage, formal and
-planted faults took 37 minutes on 8 cores that other builds shared for its first half.
+When coverage was added, on an earlier design, rows built with line coverage took 1.5 times as
+long as the same rows in builds without it (1,945 s against 1,314 s over 84 rows, from 1.7 to
+1.85 times for the top, router, link and interface benches). Build times were within the spread
+of the machine's load. In the two-core ``.ci/run`` of ``8edb507`` the merge and check took 3 s.
+A full ``.ci/run`` with coverage, formal and planted faults took 22 minutes on eight cores on
+``35d69db``, beside a layout run, and 62 minutes on two cores on ``8edb507`` (see the
+implementation and test flow notes).
