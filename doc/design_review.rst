@@ -27,7 +27,7 @@ case and pass, or says that none passes and why. Tests are those of the test lis
      - serious
      - Every replay starts with a REPLAY word naming its first sequence number, and the receiver
        drops the words it already holds, silently.
-     - ``make model``; ``link_lost_nak``, ``link_repeated_nak`` and ``link_ack_timeout``.
+     - ``make model``, ``link_lost_nak``, ``link_repeated_nak`` and ``link_ack_timeout``.
    * - ACK and credits could not pass inside a packet, so a packet with a gap held them for about
        60 cycles and the partner's replay buffer filled. The ACK loop was miscounted.
      - serious
@@ -114,8 +114,8 @@ case and pass, or says that none passes and why. Tests are those of the test lis
      - serious
      - A saturated wait counter marks an old head, and two round-robin arbiters run in parallel
        per output, old first.
-     - ``make synth`` meets the clock at the slow corner with +374 ps, and the allocation paths
-       have over 500 ps of slack.
+     - ``make synth`` of ``b054d32`` meets the clock at the slow corner with +352.3 ps, and the
+       worst paths ending in the two allocators have over 500 ps of slack.
    * - The receive timeout started at the first packet and never restarted, so a long rendezvous
        still receiving DATA timed out at both ends.
      - minor
@@ -209,6 +209,6 @@ case and pass, or says that none passes and why. Tests are those of the test lis
        words finds the transmitter idle and draws its own CARRIER, where one at the deadline
        carried them all, which raises lightly loaded power.
      - minor
-     - Only credit changes leave early. ACK-only changes keep the 13-cycle deadline.
+     - Only credit changes leave early. ACK-only changes keep the 14-cycle deadline.
      - ``link_light_load``: 1.98 control words per 9-flit packet with early credits, the same
        1.98 with the bench run on the design without them.

@@ -121,7 +121,7 @@ Interrupt sources, by IRQ_STATUS bit: 0 partner_reset, 1 lost_packet, 2 retrain,
 4 cmd_error, 5 read_error, 6 tx_timeout, 7 drop_pkt, 8 nack_sent, 9 write_error, 10 seq_gap,
 11 rx_timeout, 12 wake_error. A bit is set by any event of its source, on any link or port for the
 link and power sources, and stays set until software writes 1 to it. Bit 7 is also set by
-``cts_drop``, because a CTS that matches no waiting transfer is a packet matching no state. An
+``cts_drop``, because a CTS that matches no waiting transfer is a packet matching no state. A
 write of 1 to IRQ_STATUS clears the bit at the edge that ends the access phase, and an event that
 sets its bit at that same edge leaves the bit set. ``irq`` is high while any bit is set in both
 IRQ_STATUS and IRQ_ENABLE, with no register between them, so it follows a change of either
