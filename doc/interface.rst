@@ -390,7 +390,7 @@ A head that has waited 511 cycles is old. Among the bids for one output old bids
 the same age are served round robin. Because an input and an output stay joined for a whole
 packet, a waiting packet whose input and output are never free in the same cycle would otherwise
 wait for ever. An old head whose output is free while its own input is still busy therefore holds
-that output: it takes the credit at once, keeps the output idle, and is granted in the cycle its
+that output. It takes the credit at once, keeps the output idle, and is granted in the cycle its
 input reads its current tail. Each input holds at most one output at a time and serves its old
 heads round robin.
 
@@ -453,7 +453,7 @@ specification. Every port index is a router port (0 to 5 links, 6 and 7 host por
      - node coordinates, ring sizes, datelines, adaptive enable (``ck_route_cfg_t``)
    * - ``in_valid[p]``, ``in_flit[p]``
      - in
-     - one flit per cycle into input ``p``, with no ready; the sender holds a credit for every
+     - one flit per cycle into input ``p``, with no ready. The sender holds a credit for every
        packet it starts
    * - ``in_free_valid[p]``, ``in_free_vc[p]``
      - out
@@ -463,7 +463,7 @@ specification. Every port index is a router port (0 to 5 links, 6 and 7 host por
      - packets of VC ``v`` held by input ``p``, counting a packet still arriving
    * - ``out_valid[p]``, ``out_flit[p]``, ``out_ready[p]``
      - out, out, in
-     - one flit per cycle out of output ``p`` when valid and ready are both high; ready may drop
+     - one flit per cycle out of output ``p`` when valid and ready are both high. Ready may drop
        at any time, also inside a packet
    * - ``out_credit[p][v]``
      - in
@@ -471,11 +471,11 @@ specification. Every port index is a router port (0 to 5 links, 6 and 7 host por
        cumulative count
    * - ``out_restart[p]``
      - in
-     - one-cycle pulse: the partner was reset, each count of output ``p`` becomes the packets
-       granted to it and not yet started
+     - one-cycle pulse when the partner was reset, which sets each count of output ``p`` to the
+       packets granted to it and not yet started
    * - ``out_load[p]``, ``out_load_count[p][v]``
      - in
-     - one-cycle pulse: this side was reset, add the partner's occupancy to each count
+     - one-cycle pulse when this side was reset, which adds the partner's occupancy to each count
    * - ``evt[p]``
      - out
      - event pulses (``ck_router_evt_t``) for the counters
@@ -1026,12 +1026,12 @@ source. The CTS always finds room in the response queue (see Protocol rules). Th
 open for DATA. DATA packets may arrive on either host output and in any order. A DATA packet
 is accepted, and its payload written at the entry's ``addr + offset``, only if all of these hold:
 
-- its connection passes the checks above, with the connection's current generation;
+- its connection passes the checks above, with the connection's current generation,
 - ``tracker`` is below the number of tracker entries (256) and names an entry that was allocated
   by an RTS, has not yet received all its blocks, has not timed out and has not been closed by a
-  connection reset;
-- the entry was allocated for the packet's connection, generation and sequence number;
-- ``offset`` is a multiple of 256 and below the message's total;
+  connection reset,
+- the entry was allocated for the packet's connection, generation and sequence number,
+- ``offset`` is a multiple of 256 and below the message's total,
 - ``len`` is 8, or for the message's last block, the number of 32-byte flits holding its
   remaining bytes (``ceil((total - offset) / 32)``).
 
@@ -1067,8 +1067,8 @@ other four. A complete head entry therefore waits to be released while four ACKs
 a CTS or NACK never waits for room. To keep this true, a VC 0 credit is returned only when all of
 these hold for its packet:
 
-- its tail flit has been taken;
-- its header has left the check stage;
+- its tail flit has been taken,
+- its header has left the check stage,
 - its CTS or NACK, if it has one, has been taken by the injection side.
 
 The interface counts these per host output rather than per packet, so a credit can also wait
@@ -1358,7 +1358,7 @@ The counter of a port counts consecutive idle cycles and restarts at zero on any
 not idle and on a refused entry. A torus port requests low power (``pwr_ctl.request``) in a cycle
 in which it is idle and was idle in each of the ``PWR_IDLE`` cycles before it. Demand
 (``pwr_ctl.wake``) is ``out_demand[p]`` or not ``in_empty[p]``, or ``PWR_IDLE`` zero. Demand wins
-in every cycle: when traffic arrives in the cycle in which the count expires, the port is not
+in every cycle. When traffic arrives in the cycle in which the count expires, the port is not
 idle in that cycle, so no request is made and the count restarts.
 
 Entry handshake
@@ -1366,7 +1366,7 @@ Entry handshake
 
 The four words are link-control words. Like every control word they carry the link region, so
 the ACK and every credit that was due reach the partner with them. The argument is a request
-number: a link adds one (modulo 256) for every LP_REQ it sends and sends the new value with it.
+number. A link adds one (modulo 256) for every LP_REQ it sends and sends the new value with it.
 LP_ACK and LP_NAK carry the number of the LP_REQ they answer, and LP_CANCEL the number of the
 LP_REQ it withdraws. The number lets a side ignore an answer to, or a withdrawal of, a request
 other than the current one.
@@ -1548,7 +1548,7 @@ word corrupted after the wake is replayed as on any up link. If a partner was re
 link slept, the wake ends in the partner-reset actions of the bring-up.
 
 A link in training whose ``lock`` has been low for 1,024 cycles in a row wakes a partner that
-may be left in low power: it raises ``lp_req`` until ``lp_ack`` rises, or for 256 cycles, and drops
+may be left in low power. It raises ``lp_req`` until ``lp_ack`` rises, or for 256 cycles, and drops
 it again, which shows the partner ``wake_det``. It repeats this while ``lock`` stays low. The link
 stops sending TRAIN words before it raises ``lp_req``, and sends them again once ``lp_ack`` is
 low after the pulse. Port state and status stay as in training.
@@ -1645,7 +1645,7 @@ Each ``ck_link`` has these ports in addition to those of the link layer.
      - port idle for the programmed count, send LP_REQ when possible
    * - ``pwr_ctl.wake``
      - in
-     - demand: refuse the partner's LP_REQ, wake from low power
+     - demand, which refuses the partner's LP_REQ and wakes the link from low power
    * - ``pwr_ctl.ram_sleep``
      - in
      - replay buffer SRAM asleep, effective only in state LOW
