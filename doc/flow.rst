@@ -718,8 +718,8 @@ gate cell  net slew   toggles per ns at the flops   power
 either     0 ps, set  0.72                          0.414 mW
 =========  =========  ============================  ========
 
-This is why the load figure rose from 20.30 mW to 27.58 mW when ``ck_clock_gate`` moved to the x4
-cell. The RTL between those two runs differs only in ``ck_clock_gate``, ``ck_pwr`` and
+This is why the load figure rose from 20.30 mW (the design of ``7fcb876``) to 27.58 mW
+(``a5e1f08``) when ``ck_clock_gate`` moved to the x4 cell. The RTL between those two runs differs only in ``ck_clock_gate``, ``ck_pwr`` and
 ``ck_csr``, and the last two added clock gates, which can only lower the power. The earlier
 figure undercounted the clock power of every gated flop, and the later one still does for a gate
 whose net is slow enough, so neither is a clean figure. The per-unit split of the rise was not
