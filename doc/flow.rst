@@ -278,7 +278,7 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   congestion was local. At ``CORE_UTIL=25`` and ``PLACE_DENS=0.45`` global routing ends with no
   overflow at 9.4 % average use. Hold repair after clock tree synthesis started from -45 ps at
   the macro's data pins and added 1,429 buffers, global routing added 7 more, and hold is met at
-  both corners from then on. A run on ``ce679ee``, an earlier design, with ``phy_rx`` still
+  both corners from then on. The first run of the same RTL (``ce679ee``), with ``phy_rx`` still
   on the ideal edge, stopped in clock tree synthesis at the hold buffer limit (see Unit inputs).
   Detailed routing was killed twice by the machine running out of memory, at 7.2 GB, while other layouts routed
   beside it. The third attempt reached 2,699 violations after its first iteration, 329 after the
