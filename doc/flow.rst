@@ -181,8 +181,8 @@ ck_link     17,500   3,982.6  28.0 %     830.6     44.0    1068.8      9.3  rout
 ck_swalloc  28,677                       -21.4     17.2     675.4      2.5  routed             fail
 ==========  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
-The ``ck_pwr`` figures are kept to the precision of the run's summary, and the ``ck_swalloc`` row
-gives its cells after synthesis. The RTL of ``ck_pwr``, ``ck_obuf``, ``ck_xbar``, ``ck_link`` and
+The ``ck_pwr`` figures are given to the precision that was kept of that run, and the
+``ck_swalloc`` row gives its cells after synthesis. The RTL of ``ck_pwr``, ``ck_obuf``, ``ck_xbar``, ``ck_link`` and
 ``ck_swalloc``, with every module and package part they use, is that of ``b054d32``, which
 lands. ``ck_ibuf`` was laid out on ``e4ae9ea``, before its macros took their clock through one
 gate from the free clock (``b75dd2b``), and has not been laid out since. The commands, the design
