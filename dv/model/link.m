@@ -161,6 +161,22 @@ end;
 
 -- TRAINING, BOTH ENDS
 
+procedure clear_end(s: side_t; quiet: boolean);
+begin
+  link[s].state := L_TRAIN;
+  link[s].fresh := true;
+  link[s].good := 0;
+  link[s].partner_seen := false;
+  link[s].sent_seen := false;
+  link[s].fresh_done := false;
+  link[s].echo := false;
+  link[s].echo_seen := false;
+  link[s].sent_acked := false;
+  link[s].announce := false;
+  link[s].silence := false;
+  link[s].quiet := quiet;
+end;
+
 procedure enter_training(s: side_t);
 begin
   link[s].state := L_TRAIN;
@@ -310,6 +326,25 @@ end;
 
 -- B, RECEIVER
 
+procedure clear_receiver();
+begin
+  expect := 0; discard := false; nak_due := false; ack_due := false; drop := 0;
+  occ := 0; freed := 0; sent_ack := 0; sent_cnt := 0;
+end;
+
+-- CARRIER or NAK with the receiver status
+procedure b_send_status(kind: kind_t);
+var w: word_t;
+begin
+  undefine w;
+  w.kind := kind;
+  w.seq := expect;
+  w.cnt := freed;
+  push(1, w);
+  sent_ack := expect;
+  sent_cnt := freed;
+end;
+
 procedure b_bad();
 begin
   drop := 0;
@@ -387,23 +422,11 @@ startstate
   undefine chan;
   for s: side_t do
     chan[s].n := 0;
-    link[s].state := L_TRAIN;
-    link[s].fresh := true;
-    link[s].good := 0;
-    link[s].partner_seen := false;
-    link[s].sent_seen := false;
-    link[s].fresh_done := false;
-    link[s].echo := false;
-    link[s].echo_seen := false;
-    link[s].sent_acked := false;
-    link[s].announce := false;
-    link[s].silence := false;
-    link[s].quiet := false;
+    clear_end(s, false);
   end;
   base := 0; next := 0; txp := 0; marker_due := false;
   base_id := 0; next_id := 0; owed := 0; seen_cnt := 0; loaded := false;
-  expect := 0; discard := false; nak_due := false; ack_due := false; drop := 0;
-  occ := 0; freed := 0; sent_ack := 0; sent_cnt := 0;
+  clear_receiver();
   faults := 0; syncs := 0; resets := 0; expect_id := 0; may_lose := 0;
 end;
 
@@ -471,18 +494,7 @@ ruleset s: side_t do
     for i: 0..CHAN-1 do
       if i < chan[s].n then chan[s].w[i].prior := true; end;
     end;
-    link[s].state := L_TRAIN;
-    link[s].fresh := true;
-    link[s].good := 0;
-    link[s].partner_seen := false;
-    link[s].sent_seen := false;
-    link[s].fresh_done := false;
-    link[s].echo := false;
-    link[s].echo_seen := false;
-    link[s].sent_acked := false;
-    link[s].announce := false;
-    link[s].silence := false;
-    link[s].quiet := QUIET_AFTER_RESET;
+    clear_end(s, QUIET_AFTER_RESET);
     if SILENCE then link[1-s].silence := true; end;
     if next_id > may_lose then may_lose := next_id; end;
     if s = 0 then
@@ -491,8 +503,7 @@ ruleset s: side_t do
       seen_cnt := 0;
       loaded := false;
     else
-      expect := 0; discard := false; nak_due := false; ack_due := false; drop := 0;
-      occ := 0; freed := 0; sent_ack := 0; sent_cnt := 0;
+      clear_receiver();
     end;
   end;
 
@@ -586,49 +597,28 @@ rule "B sends carrier"
   link[1].state = L_UP & room(1)
   & (ack_due | sent_ack != expect | sent_cnt != freed | (KEEPALIVE & chan[1].n = 0))
 ==>
-var w: word_t;
 begin
-  undefine w;
-  w.kind := W_CARRIER;
-  w.seq := expect;
-  w.cnt := freed;
-  push(1, w);
-  sent_ack := expect;
-  sent_cnt := freed;
+  b_send_status(W_CARRIER);
   ack_due := false;
 end;
 
 rule "B sends NAK"
   link[1].state = L_UP & discard & room(1)
 ==>
-var w: word_t;
 begin
-  undefine w;
-  w.kind := W_NAK;
-  w.seq := expect;
-  w.cnt := freed;
-  push(1, w);
-  sent_ack := expect;
-  sent_cnt := freed;
+  b_send_status(W_NAK);
   nak_due := false;
 end;
 
 rule "B frees packet"
   occ > 0
 ==>
-var w: word_t;
 begin
   occ := occ - 1;
   freed := (freed + 1) % CNT_MOD;
   -- Without room the link is busy and the change waits for "B sends carrier".
   if EARLY_CREDITS & link[1].state = L_UP & !nak_due & room(1) then
-    undefine w;
-    w.kind := W_CARRIER;
-    w.seq := expect;
-    w.cnt := freed;
-    push(1, w);
-    sent_ack := expect;
-    sent_cnt := freed;
+    b_send_status(W_CARRIER);
     ack_due := false;
   end;
 end;
