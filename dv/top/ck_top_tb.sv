@@ -328,6 +328,20 @@ module ck_top_tb;
     end while (status[1:0] != 2'(LINK_UP) || status[4:3] != 2'(LINK_UP));
   endtask
 
+  task automatic program_nodes(input logic [GEN_W-1:0] gen);
+    fork
+      program_node(0, gen);
+      program_node(1, gen);
+    join
+  endtask
+
+  task automatic wait_all_links_up();
+    fork
+      wait_links_up(0);
+      wait_links_up(1);
+    join
+  endtask
+
   // Software reset of one connection at node n, with a new generation.
   task automatic reset_conn(input int n, input int conn, input logic [GEN_W-1:0] gen);
     int peer;
@@ -356,14 +370,8 @@ module ck_top_tb;
 
   task automatic bring_up();
     reset_all(20);
-    fork
-      program_node(0, generation);
-      program_node(1, generation);
-    join
-    fork
-      wait_links_up(0);
-      wait_links_up(1);
-    join
+    program_nodes(generation);
+    wait_all_links_up();
   endtask
 
   // MESSAGES
@@ -449,6 +457,13 @@ module ck_top_tb;
     end
   endtask
 
+  task automatic traffic_both(input int unsigned count, input bit self_only);
+    fork
+      traffic(0, count, self_only);
+      traffic(1, count, self_only);
+    join
+  endtask
+
   function automatic int unsigned total_errors();
     return errors + model.errors + u_node0.errors + u_node1.errors + u_node0.u_mem.errors +
         u_node1.u_mem.errors + u_node0.u_apb.errors + u_node1.u_apb.errors +
@@ -517,10 +532,8 @@ module ck_top_tb;
     end
   endtask
 
-  // Accesses offered on node n while it is in reset and held into the first cycles after: a
-  // register read and a command on a connection that is never enabled. Neither may complete
-  // before the release, and both must complete normally after it.
-  task automatic offer_in_reset(input int n);
+  // A refused command offered in reset must complete at once.
+  task automatic refused_in_reset(input int n);
     ck_cmd_desc_t desc;
     desc = '0;
     desc.opcode = OP_PUT;
@@ -529,6 +542,13 @@ module ck_top_tb;
     desc.local_addr = ADDR_W'(48'h7000_0000);
     desc.remote_addr = ADDR_W'(48'h7000_0000);
     offer_command(n, desc);
+  endtask
+
+  // Accesses offered on node n while it is in reset and held into the first cycles after: a
+  // register read and a command on a connection that is never enabled. Neither may complete
+  // before the release, and both must complete normally after it.
+  task automatic offer_in_reset(input int n);
+    refused_in_reset(n);
     fork
       begin
         logic [31:0] id;
@@ -618,10 +638,7 @@ module ck_top_tb;
   endtask
 
   task automatic test_traffic();
-    fork
-      traffic(0, num_messages, 0);
-      traffic(1, num_messages, 0);
-    join
+    traffic_both(num_messages, 0);
     wait_finished(150000);
   endtask
 
@@ -815,16 +832,10 @@ module ck_top_tb;
         // taken at issue, so commands that node 0 accepted before the reset must all have been
         // issued, and have timed out, before their connections start again at zero.
         program_node(1, next_generation);
-        fork
-          wait_links_up(0);
-          wait_links_up(1);
-        join
+        wait_all_links_up();
         wait_sent_to(0, 1, 60000);
         for (int conn = 0; conn < int'(num_conns); conn++) reset_conn(0, conn, next_generation);
-        fork
-          wait_links_up(0);
-          wait_links_up(1);
-        join
+        wait_all_links_up();
         repeat (1500) @(posedge clk);
         model.reset_window = 0;
 
@@ -910,10 +921,7 @@ module ck_top_tb;
     for (int round = 0; round < 3; round++) begin
       bit reached;
       ck_ref_msg m;
-      fork
-        traffic(0, num_messages, 0);
-        traffic(1, num_messages, 0);
-      join
+      traffic_both(num_messages, 0);
       wait_finished(150000);
       wait_all_low(20000, reached);
       if (!reached) break;
@@ -958,10 +966,7 @@ module ck_top_tb;
   task automatic test_power_off();
     bit reached;
     logic [31:0] status;
-    fork
-      traffic(0, num_messages, 0);
-      traffic(1, num_messages, 0);
-    join
+    traffic_both(num_messages, 0);
     wait_finished(150000);
     repeat (3000) @(posedge clk);
     for (int n = 0; n < NUM_NODES; n++) begin
@@ -980,14 +985,8 @@ module ck_top_tb;
       if (status != 0) fail($sformatf("node %0d PWR_STATUS %h after PWR_IDLE was cleared", n,
                                       status));
     end
-    fork
-      wait_links_up(0);
-      wait_links_up(1);
-    join
-    fork
-      traffic(0, num_messages, 0);
-      traffic(1, num_messages, 0);
-    join
+    wait_all_links_up();
+    traffic_both(num_messages, 0);
     wait_finished(150000);
   endtask
 
@@ -1178,16 +1177,15 @@ module ck_top_tb;
     end
   endtask
 
-  // A refused command offered in reset must complete at once.
-  task automatic refused_in_reset(input int n);
-    ck_cmd_desc_t desc;
-    desc = '0;
-    desc.opcode = OP_PUT;
-    desc.conn = CONN_W'(SPARE_CONN);
-    desc.length = MSG_LEN_W'(32);
-    desc.local_addr = ADDR_W'(48'h7000_0000);
-    desc.remote_addr = ADDR_W'(48'h7000_0000);
-    offer_command(n, desc);
+  // Node 1 back after its reset alone, with a new generation, and one message each way
+  task automatic rejoin_node1(input int unsigned bytes);
+    program_node(1, generation + 1'b1);
+    reset_conn(0, 0, generation + 1'b1);
+    wait_all_links_up();
+    repeat (500) @(posedge clk);
+    model.reset_window = 0;
+    for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, bytes));
+    wait_finished(20000);
   endtask
 
   task automatic test_first_conn_reset();
@@ -1211,14 +1209,8 @@ module ck_top_tb;
     check_first_command(1);
 
     // Traffic between the nodes, then node 1 alone
-    fork
-      program_node(0, generation);
-      program_node(1, generation);
-    join
-    fork
-      wait_links_up(0);
-      wait_links_up(1);
-    join
+    program_nodes(generation);
+    wait_all_links_up();
     for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 300));
     wait_finished(20000);
 
@@ -1237,16 +1229,7 @@ module ck_top_tb;
     join
     wait_finished(20000);
     check_first_command(1);
-    program_node(1, generation + 1'b1);
-    reset_conn(0, 0, generation + 1'b1);
-    fork
-      wait_links_up(0);
-      wait_links_up(1);
-    join
-    repeat (500) @(posedge clk);
-    model.reset_window = 0;
-    for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 300));
-    wait_finished(20000);
+    rejoin_node1(300);
   endtask
 
   // Accesses in the first cycles after the reset of both nodes, then after node 1 alone.
@@ -1260,14 +1243,8 @@ module ck_top_tb;
     tb_rst_n   <= 1'b1;
     node_rst_n <= '1;
     repeat (100) @(posedge clk);
-    fork
-      program_node(0, generation);
-      program_node(1, generation);
-    join
-    fork
-      wait_links_up(0);
-      wait_links_up(1);
-    join
+    program_nodes(generation);
+    wait_all_links_up();
     for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 100));
     wait_finished(20000);
     check_first_command(0);
@@ -1281,16 +1258,7 @@ module ck_top_tb;
     repeat (20) @(posedge clk);
     node_rst_n[1] <= 1'b1;
     repeat (100) @(posedge clk);
-    program_node(1, generation + 1'b1);
-    reset_conn(0, 0, generation + 1'b1);
-    fork
-      wait_links_up(0);
-      wait_links_up(1);
-    join
-    repeat (500) @(posedge clk);
-    model.reset_window = 0;
-    for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 100));
-    wait_finished(20000);
+    rejoin_node1(100);
     check_first_command(1);
   endtask
 
@@ -1434,14 +1402,8 @@ module ck_top_tb;
     // Each node alone, through its own router and host ports only
     if (test == "loopback") begin
       reset_all(20);
-      fork
-        program_node(0, generation);
-        program_node(1, generation);
-      join
-      fork
-        traffic(0, num_messages, 1);
-        traffic(1, num_messages, 1);
-      join
+      program_nodes(generation);
+      traffic_both(num_messages, 1);
       wait_finished(200000);
       finish_test();
     end
