@@ -56,54 +56,61 @@ module ck_link_tb;
   ck_link_pwr_ctl_t                                pwr_ctl      [NUM_SIDES];
   ck_link_pwr_t                                    pwr          [NUM_SIDES];
 
-  // DESIGN
-  ck_link link_a (
-      .clk          (clk),
-      .rst_n        (rst_n[0]),
-      .enable       (enable[0]),
-      .status       (status[0]),
-      .phy_tx       (phy_tx[0]),
-      .phy_rx       (phy_rx[0]),
-      .tx_valid     (tx_valid[0]),
-      .tx_flit      (tx_flit[0]),
-      .tx_ready     (tx_ready[0]),
-      .tx_credit    (tx_credit[0]),
-      .tx_restart   (tx_restart[0]),
-      .tx_load      (tx_load[0]),
-      .tx_load_count(tx_load_count[0]),
-      .rx_valid     (rx_valid[0]),
-      .rx_flit      (rx_flit[0]),
-      .rx_free_valid(rx_free_valid[0]),
-      .rx_free_vc   (rx_free_vc[0]),
-      .rx_occupancy (rx_occupancy[0]),
-      .pwr_ctl      (pwr_ctl[0]),
-      .pwr          (pwr[0]),
-      .evt          (evt[0])
-  );
+  // DESIGN AND ROUTER MODELS
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
+    assign link_up[side] = status[side].state == LINK_UP;
 
-  ck_link link_b (
-      .clk          (clk),
-      .rst_n        (rst_n[1]),
-      .enable       (enable[1]),
-      .status       (status[1]),
-      .phy_tx       (phy_tx[1]),
-      .phy_rx       (phy_rx[1]),
-      .tx_valid     (tx_valid[1]),
-      .tx_flit      (tx_flit[1]),
-      .tx_ready     (tx_ready[1]),
-      .tx_credit    (tx_credit[1]),
-      .tx_restart   (tx_restart[1]),
-      .tx_load      (tx_load[1]),
-      .tx_load_count(tx_load_count[1]),
-      .rx_valid     (rx_valid[1]),
-      .rx_flit      (rx_flit[1]),
-      .rx_free_valid(rx_free_valid[1]),
-      .rx_free_vc   (rx_free_vc[1]),
-      .rx_occupancy (rx_occupancy[1]),
-      .pwr_ctl      (pwr_ctl[1]),
-      .pwr          (pwr[1]),
-      .evt          (evt[1])
-  );
+    ck_link link (
+        .clk          (clk),
+        .rst_n        (rst_n[side]),
+        .enable       (enable[side]),
+        .status       (status[side]),
+        .phy_tx       (phy_tx[side]),
+        .phy_rx       (phy_rx[side]),
+        .tx_valid     (tx_valid[side]),
+        .tx_flit      (tx_flit[side]),
+        .tx_ready     (tx_ready[side]),
+        .tx_credit    (tx_credit[side]),
+        .tx_restart   (tx_restart[side]),
+        .tx_load      (tx_load[side]),
+        .tx_load_count(tx_load_count[side]),
+        .rx_valid     (rx_valid[side]),
+        .rx_flit      (rx_flit[side]),
+        .rx_free_valid(rx_free_valid[side]),
+        .rx_free_vc   (rx_free_vc[side]),
+        .rx_occupancy (rx_occupancy[side]),
+        .pwr_ctl      (pwr_ctl[side]),
+        .pwr          (pwr[side]),
+        .evt          (evt[side])
+    );
+
+    ck_link_tb_source #(
+        .SIDE(side)
+    ) source (
+        .clk          (clk),
+        .rst_n        (rst_n[side]),
+        .link_up      (link_up[side]),
+        .tx_valid     (tx_valid[side]),
+        .tx_flit      (tx_flit[side]),
+        .tx_ready     (tx_ready[side]),
+        .tx_credit    (tx_credit[side]),
+        .tx_restart   (tx_restart[side]),
+        .tx_load      (tx_load[side]),
+        .tx_load_count(tx_load_count[side])
+    );
+
+    ck_link_tb_sink #(
+        .SIDE(side)
+    ) sink (
+        .clk          (clk),
+        .rst_n        (rst_n[side]),
+        .rx_valid     (rx_valid[side]),
+        .rx_flit      (rx_flit[side]),
+        .rx_free_valid(rx_free_valid[side]),
+        .rx_free_vc   (rx_free_vc[side]),
+        .rx_occupancy (rx_occupancy[side])
+    );
+  end
 
   ck_phy_bfm #(
       .LATENCY(10)
@@ -114,64 +121,6 @@ module ck_link_tb;
       .a_rx (phy_rx[0]),
       .b_tx (phy_tx[1]),
       .b_rx (phy_rx[1])
-  );
-
-  // ROUTER MODELS
-  assign link_up[0] = status[0].state == LINK_UP;
-  assign link_up[1] = status[1].state == LINK_UP;
-
-  ck_link_tb_source #(
-      .SIDE(0)
-  ) source_a (
-      .clk          (clk),
-      .rst_n        (rst_n[0]),
-      .link_up      (link_up[0]),
-      .tx_valid     (tx_valid[0]),
-      .tx_flit      (tx_flit[0]),
-      .tx_ready     (tx_ready[0]),
-      .tx_credit    (tx_credit[0]),
-      .tx_restart   (tx_restart[0]),
-      .tx_load      (tx_load[0]),
-      .tx_load_count(tx_load_count[0])
-  );
-
-  ck_link_tb_source #(
-      .SIDE(1)
-  ) source_b (
-      .clk          (clk),
-      .rst_n        (rst_n[1]),
-      .link_up      (link_up[1]),
-      .tx_valid     (tx_valid[1]),
-      .tx_flit      (tx_flit[1]),
-      .tx_ready     (tx_ready[1]),
-      .tx_credit    (tx_credit[1]),
-      .tx_restart   (tx_restart[1]),
-      .tx_load      (tx_load[1]),
-      .tx_load_count(tx_load_count[1])
-  );
-
-  ck_link_tb_sink #(
-      .SIDE(0)
-  ) sink_a (
-      .clk          (clk),
-      .rst_n        (rst_n[0]),
-      .rx_valid     (rx_valid[0]),
-      .rx_flit      (rx_flit[0]),
-      .rx_free_valid(rx_free_valid[0]),
-      .rx_free_vc   (rx_free_vc[0]),
-      .rx_occupancy (rx_occupancy[0])
-  );
-
-  ck_link_tb_sink #(
-      .SIDE(1)
-  ) sink_b (
-      .clk          (clk),
-      .rst_n        (rst_n[1]),
-      .rx_valid     (rx_valid[1]),
-      .rx_flit      (rx_flit[1]),
-      .rx_free_valid(rx_free_valid[1]),
-      .rx_free_vc   (rx_free_vc[1]),
-      .rx_occupancy (rx_occupancy[1])
   );
 
   // SCOREBOARD
@@ -202,7 +151,7 @@ module ck_link_tb;
 
   function automatic void permit_loss(input int unsigned dir);
     int unsigned started;
-    started = dir == 0 ? source_a.next_id : source_b.next_id;
+    started = dir == 0 ? g_side[0].source.next_id : g_side[1].source.next_id;
     if (started > loss_ok_below[dir]) loss_ok_below[dir] = started;
   endfunction
 
@@ -555,6 +504,12 @@ module ck_link_tb;
     end
   endtask
 
+  // Both sides back up with a REPLAY first, and no packet lost
+  task automatic expect_clean_resume();
+    for (int side = 0; side < NUM_SIDES; side++) expect_resumes(side, 1);
+    for (int side = 0; side < NUM_SIDES; side++) expect_no_events(side, "lost_packet");
+  endtask
+
   always @(posedge clk) begin
     for (int side = 0; side < NUM_SIDES; side++) begin
       if (!rst_n[side]) begin
@@ -593,13 +548,11 @@ module ck_link_tb;
   int unsigned wake_errors   [NUM_SIDES];
 
   function automatic logic out_demand(input int unsigned side);
-    return side == 0 ? source_a.have_packet || source_a.next_id < source_a.packets_to_send
-                     : source_b.have_packet || source_b.next_id < source_b.packets_to_send;
+    return side == 0 ? !g_side[0].source.done() : !g_side[1].source.done();
   endfunction
 
   function automatic logic in_empty(input int unsigned side);
-    return side == 0 ? sink_a.total_held() == 0 && !sink_a.in_packet
-                     : sink_b.total_held() == 0 && !sink_b.in_packet;
+    return side == 0 ? g_side[0].sink.empty() : g_side[1].sink.empty();
   endfunction
 
   function automatic logic port_idle(input int unsigned side);
@@ -788,14 +741,24 @@ module ck_link_tb;
     wait_up("enable");
   endtask
 
+  function automatic void sink_delay(input int unsigned side, input int unsigned low,
+                                     input int unsigned high);
+    if (side == 0) begin
+      g_side[0].sink.min_delay = low;
+      g_side[0].sink.max_delay = high;
+    end else begin
+      g_side[1].sink.min_delay = low;
+      g_side[1].sink.max_delay = high;
+    end
+  endfunction
+
   task automatic send(input int unsigned count_a, input int unsigned count_b);
-    source_a.packets_to_send = source_a.next_id + count_a;
-    source_b.packets_to_send = source_b.next_id + count_b;
+    g_side[0].source.packets_to_send = g_side[0].source.next_id + count_a;
+    g_side[1].source.packets_to_send = g_side[1].source.next_id + count_b;
   endtask
 
   function automatic logic sources_done();
-    return source_a.next_id >= source_a.packets_to_send && !source_a.have_packet &&
-           source_b.next_id >= source_b.packets_to_send && !source_b.have_packet;
+    return g_side[0].source.done() && g_side[1].source.done();
   endfunction
 
   function automatic logic all_received(input int unsigned dir);
@@ -814,7 +777,7 @@ module ck_link_tb;
               0
           ) && all_received(
               1
-          ) && sink_a.idle() && sink_b.idle()) begin
+          ) && g_side[0].sink.idle() && g_side[1].sink.idle()) begin
         break;
       end
     end
@@ -826,10 +789,10 @@ module ck_link_tb;
     end
     repeat (credit_settle) @(negedge clk);
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (source_a.owed[v] != 0)
-        fail($sformatf("side 0 VC %0d owes %0d credits at the end", v, source_a.owed[v]));
-      if (source_b.owed[v] != 0)
-        fail($sformatf("side 1 VC %0d owes %0d credits at the end", v, source_b.owed[v]));
+      if (g_side[0].source.owed[v] != 0)
+        fail($sformatf("side 0 VC %0d owes %0d credits at the end", v, g_side[0].source.owed[v]));
+      if (g_side[1].source.owed[v] != 0)
+        fail($sformatf("side 1 VC %0d owes %0d credits at the end", v, g_side[1].source.owed[v]));
     end
     foreach (sent[0][i]) lost[0]++;
     foreach (sent[1][i]) lost[1]++;
@@ -860,10 +823,7 @@ module ck_link_tb;
   task automatic wait_mid_packet(input int unsigned side, input int unsigned timeout);
     for (int unsigned n = 0; n < timeout; n++) begin
       @(negedge clk);
-      if (side == 0 ? source_a.started && source_a.have_packet && source_a.flit_index > 1
-                    : source_b.started && source_b.have_packet && source_b.flit_index > 1) begin
-        return;
-      end
+      if (side == 0 ? g_side[0].source.mid_packet() : g_side[1].source.mid_packet()) return;
     end
     fail($sformatf("side %0d never mid-packet", side));
   endtask
@@ -894,8 +854,8 @@ module ck_link_tb;
 
   // The source offers a packet in the first cycle after reset, with the link enabled throughout.
   task automatic test_first_cycle();
-    source_a.force_early = 1'b1;
-    source_a.packets_to_send = 3;
+    g_side[0].source.force_early = 1'b1;
+    g_side[0].source.packets_to_send = 3;
     reset_all(1'b1);
     wait_up("reset");
     send(10, 10);
@@ -916,26 +876,24 @@ module ck_link_tb;
   task automatic test_gap(input int unsigned latency, input int unsigned gap, input logic full);
     phy.set_latency(latency);
     bring_up();
-    source_a.long_gap_packet = 2;
-    source_a.long_gap_at_flit = 3;
-    source_a.long_gap_cycles = gap;
-    source_a.min_len = 8;
+    g_side[0].source.long_gap_packet = 2;
+    g_side[0].source.long_gap_at_flit = 3;
+    g_side[0].source.long_gap_cycles = gap;
+    g_side[0].source.min_len = 8;
     if (full) begin
-      source_b.min_len = 8;
-      sink_a.min_delay = 2;
-      sink_a.max_delay = 12;
-      sink_b.min_delay = 2;
-      sink_b.max_delay = 12;
+      g_side[1].source.min_len = 8;
+      sink_delay(0, 2, 12);
+      sink_delay(1, 2, 12);
     end
     send(6, full ? 300 : 80);
     repeat (gap + 200) @(negedge clk);
     if (full) begin
-      $display("side 1 full rate: %0d stall cycles, longest run %0d", source_b.stall_cycles,
-               source_b.longest_stall);
-      if (source_b.longest_stall > 8) begin
+      $display("side 1 full rate: %0d stall cycles, longest run %0d", g_side[1].source.stall_cycles,
+               g_side[1].source.longest_stall);
+      if (g_side[1].source.longest_stall > 8) begin
         fail($sformatf(
              "side 1 stalled %0d cycles in a row while side 0 held a packet open",
-             source_b.longest_stall
+             g_side[1].source.longest_stall
              ));
       end
     end
@@ -953,10 +911,7 @@ module ck_link_tb;
     drain();
     expect_events(1, "retrain", 1);
     expect_events(0, "retrain", 1);
-    expect_resumes(0, 1);
-    expect_resumes(1, 1);
-    expect_no_events(0, "lost_packet");
-    expect_no_events(1, "lost_packet");
+    expect_clean_resume();
   endtask
 
   // A burst of bad words: the first draws a NAK and starts a replay, the rest end in a retrain
@@ -970,10 +925,7 @@ module ck_link_tb;
     expect_events(1, "crc_error", 8);
     expect_events(1, "retrain", 1);
     expect_events(0, "replay", 1);
-    expect_resumes(0, 1);
-    expect_resumes(1, 1);
-    expect_no_events(0, "lost_packet");
-    expect_no_events(1, "lost_packet");
+    expect_clean_resume();
   endtask
 
   task automatic test_partner_reset(input int unsigned side);
@@ -981,8 +933,8 @@ module ck_link_tb;
     send(60, 60);
     wait_mid_packet(side, 2000);
     wait_mid_packet(1 - side, 2000);
-    if (side == 0) source_a.force_early = 1'b1;
-    else source_b.force_early = 1'b1;
+    if (side == 0) g_side[0].source.force_early = 1'b1;
+    else g_side[1].source.force_early = 1'b1;
     reset_side(side, 12);
     wait_up("partner reset");
     send(60, 60);
@@ -998,16 +950,14 @@ module ck_link_tb;
     for (int side = 0; side < NUM_SIDES; side++) begin
       phy.set_error_rate(side, 3000);
     end
-    source_a.gap_permille = 100;
-    source_b.gap_permille = 50;
-    source_a.idle_permille = 300;
-    source_b.idle_permille = 100;
-    source_a.poison_permille = 10;
-    source_b.poison_permille = 10;
-    sink_a.min_delay = 0;
-    sink_a.max_delay = 80;
-    sink_b.min_delay = 10;
-    sink_b.max_delay = 60;
+    g_side[0].source.gap_permille = 100;
+    g_side[1].source.gap_permille = 50;
+    g_side[0].source.idle_permille = 300;
+    g_side[1].source.idle_permille = 100;
+    g_side[0].source.poison_permille = 10;
+    g_side[1].source.poison_permille = 10;
+    sink_delay(0, 0, 80);
+    sink_delay(1, 10, 60);
     send(300, 300);
     locks = $urandom_range(2, 1);
     for (int unsigned n = 0; n < locks; n++) begin
@@ -1119,13 +1069,7 @@ module ck_link_tb;
   task automatic test_lost_carrier();
     bring_up();
     send(30, 0);
-    for (
-        int unsigned n = 0;
-        n < 20000 && !(source_a.next_id >= source_a.packets_to_send && !source_a.have_packet);
-        n++
-    ) begin
-      @(negedge clk);
-    end
+    for (int unsigned n = 0; n < 20000 && !g_side[0].source.done(); n++) @(negedge clk);
     phy.drop_words(1, 1000000);
     repeat (300) @(negedge clk);
     phy.drop_words(1, 0);
@@ -1323,7 +1267,7 @@ module ck_link_tb;
     int unsigned carriers;
     packets = 40;
     bring_up();
-    source_a.min_len = 8;
+    g_side[0].source.min_len = 8;
     repeat (300) @(negedge clk);
     clear_wire_counts();
     light_credits = 0;
@@ -1356,8 +1300,7 @@ module ck_link_tb;
   task automatic test_lp_entry_credit();
     bring_up();
     pwr_idle = 16;
-    sink_b.min_delay = 300;
-    sink_b.max_delay = 400;
+    sink_delay(1, 300, 400);
     send(12, 0);
     wait_sources_done(5000);
     for (int unsigned n = 0; n < 5000 && !both_low(); n++) begin
@@ -1369,23 +1312,22 @@ module ck_link_tb;
     end
     if (!both_low()) fail("no low-power entry after the held packets were freed");
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
-      if (source_a.owed[v] != 0) fail($sformatf("side 0 VC %0d entered low power owed %0d credits",
-                                                v, source_a.owed[v]));
+      if (g_side[0].source.owed[v] != 0)
+        fail($sformatf("side 0 VC %0d entered low power owed %0d credits", v,
+                       g_side[0].source.owed[v]));
     end
     repeat (500) @(negedge clk);
     if (!both_low()) fail("low power left without demand");
 
     // Entry forced while packets are still held: the freed packets' credits wake the link.
-    sink_b.min_delay = 4;
-    sink_b.max_delay = 40;
+    sink_delay(1, 4, 40);
     send(4, 4);
     drain();
     repeat (200) @(negedge clk);
-    sink_b.min_delay = 200;
-    sink_b.max_delay = 220;
+    sink_delay(1, 200, 220);
     send(3, 0);
     wait_sources_done(3000);
-    for (int unsigned n = 0; n < 3000 && sink_b.total_held() != 3; n++) @(negedge clk);
+    for (int unsigned n = 0; n < 3000 && g_side[1].sink.total_held() != 3; n++) @(negedge clk);
     for (int side = 0; side < NUM_SIDES; side++) begin
       override_value[side] = '{request: 1'b1, wake: 1'b0, ram_sleep: 1'b0};
       override_ctl[side] = 1'b1;
@@ -1436,8 +1378,7 @@ module ck_link_tb;
   task automatic test_lp_crc_credit();
     bring_up();
     pwr_idle = 16;
-    sink_b.min_delay = 30;
-    sink_b.max_delay = 40;
+    sink_delay(1, 30, 40);
     send(6, 0);
     corrupt_next(1, W_CARRIER, 1, 210, 3000);
     wait_both_low("a hit carrier", 5000);
@@ -1512,10 +1453,10 @@ module ck_link_tb;
     bring_up();
     pwr_idle = 16;
     for (int side = 0; side < NUM_SIDES; side++) phy.set_error_rate(side, 400);
-    source_a.gap_permille = 50;
-    source_b.idle_permille = 100;
-    sink_a.max_delay = 60;
-    sink_b.max_delay = 60;
+    g_side[0].source.gap_permille = 50;
+    g_side[1].source.idle_permille = 100;
+    g_side[0].sink.max_delay = 60;
+    g_side[1].sink.max_delay = 60;
     for (int burst = 0; burst < 12; burst++) begin
       send($urandom_range(12, 0), $urandom_range(12, 0));
       wait_sources_done(20000);
@@ -1620,6 +1561,20 @@ module ck_link_tb;
     override_ctl[side]   = 1'b1;
   endtask
 
+  task automatic hold_both_on();
+    hold_power(0, 1'b0);
+    hold_power(1, 1'b0);
+    pwr_idle = 16;
+  endtask
+
+  task automatic start_on_hold();
+    phy.set_latency(CASE_LATENCY);
+    bring_up();
+    send(5, 5);
+    drain();
+    hold_both_on();
+  endtask
+
   // Wakes both sides with PWR_IDLE zero, runs a little traffic and leaves both sides on hold.
   task automatic wake_and_hold();
     pwr_idle = 0;
@@ -1627,9 +1582,7 @@ module ck_link_tb;
     override_ctl[1] = 1'b0;
     send(2, 2);
     drain();
-    hold_power(0, 1'b0);
-    hold_power(1, 1'b0);
-    pwr_idle = 16;
+    hold_both_on();
     repeat (50) @(negedge clk);
   endtask
 
@@ -1639,13 +1592,7 @@ module ck_link_tb;
   // word is a keepalive in even rounds and a credit carrier in odd rounds.
   task automatic test_lp_nak_cross();
     int unsigned delays[3] = '{0, 6, 12};
-    phy.set_latency(CASE_LATENCY);
-    bring_up();
-    send(5, 5);
-    drain();
-    hold_power(0, 1'b0);
-    hold_power(1, 1'b0);
-    pwr_idle = 16;
+    start_on_hold();
     for (int round = 0; round < 6; round++) begin
       int unsigned     delay;
       int unsigned     retrains_before[NUM_SIDES];
@@ -1660,13 +1607,11 @@ module ck_link_tb;
 
       // Credit carrier: side 1 frees a packet of side 0 long after its ACK has gone
       if (round % 2 == 1) begin
-        sink_b.min_delay = 120;
-        sink_b.max_delay = 120;
+        sink_delay(1, 120, 120);
         send(1, 0);
-        for (int unsigned n = 0; n < 2000 && sink_b.total_held() == 0; n++) @(negedge clk);
-        for (int unsigned n = 0; n < 2000 && sink_b.total_held() != 0; n++) @(negedge clk);
-        sink_b.min_delay = 4;
-        sink_b.max_delay = 40;
+        for (int unsigned n = 0; n < 2000 && g_side[1].sink.total_held() == 0; n++) @(negedge clk);
+        for (int unsigned n = 0; n < 2000 && g_side[1].sink.total_held() != 0; n++) @(negedge clk);
+        sink_delay(1, 4, 40);
       end
 
       // Hit the next CARRIER of side 1, then ask on side 0
@@ -1737,13 +1682,7 @@ module ck_link_tb;
   // reaches LOW, no refusal or replay is counted, and both sides end the handshake in ON.
   task automatic test_lp_late_demand();
     int offsets[4] = '{-1, 1, 12, 30};
-    phy.set_latency(CASE_LATENCY);
-    bring_up();
-    send(5, 5);
-    drain();
-    hold_power(0, 1'b0);
-    hold_power(1, 1'b0);
-    pwr_idle = 16;
+    start_on_hold();
     repeat (300) @(negedge clk);
     foreach (offsets[k]) begin
       longint unsigned request_at;
@@ -1911,8 +1850,8 @@ module ck_link_tb;
     void'($urandom(seed));
     lp_trace = $test$plusargs("lp_trace");
     if ($test$plusargs("verbose")) begin
-      source_a.verbose = 1'b1;
-      source_b.verbose = 1'b1;
+      g_side[0].source.verbose = 1'b1;
+      g_side[1].source.verbose = 1'b1;
     end
     errors = 0;
     cycle = 0;
@@ -1987,7 +1926,8 @@ module ck_link_tb;
       $display("side %0d words on the wire since the last count:%s", side, line);
       $display("side %0d returns from training begun with REPLAY: %0d", side, resumes[side]);
     end
-    errors += source_a.errors + source_b.errors + sink_a.errors + sink_b.errors;
+    errors += g_side[0].source.errors + g_side[1].source.errors;
+    errors += g_side[0].sink.errors + g_side[1].sink.errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -132,6 +132,10 @@ module ck_link_tb_sink
     end
   end
 
+  function automatic logic empty();
+    return total_held() == 0 && !in_packet;
+  endfunction
+
   function automatic logic idle();
     return releases.size() == 0 && !in_packet && !releasing && total_held() == 0;
   endfunction

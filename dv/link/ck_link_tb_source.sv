@@ -191,6 +191,14 @@ module ck_link_tb_source
     end
   end
 
+  function automatic logic done();
+    return next_id >= packets_to_send && !have_packet;
+  endfunction
+
+  function automatic logic mid_packet();
+    return started && have_packet && flit_index > 1;
+  endfunction
+
   // Count of packets whose header went out, for the scoreboard.
   function automatic int unsigned packets_started();
     return next_id - ((have_packet && !started) ? 1 : 0);
