@@ -550,6 +550,25 @@ module ck_link_unit_tb;
     end
   endtask
 
+  task automatic wait_both_idle();
+    while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
+  endtask
+
+  // One LP_REQ from side 0 under manual control
+  task automatic side0_request(input string what);
+    manual_ctl[0].request = 1'b1;
+    wait_word(0, CTL_LP_REQ, 200, what);
+    manual_ctl[0].request = 1'b0;
+  endtask
+
+  // Traffic both ways after a low-power case, then the counts
+  task automatic final_traffic(input int unsigned count);
+    to_send = '{count, count};
+    wait_drained(100_000);
+    check_all_delivered();
+    report_power();
+  endtask
+
   task automatic check_all_delivered();
     for (int side = 0; side < NUM_SIDES; side++) begin
       for (int vc = 0; vc < NUM_VCS; vc++) begin
@@ -725,10 +744,7 @@ module ck_link_unit_tb;
         end
         manual_ctl[1].wake = 1'b1;
         wait_state(PWR_ON, 5000, "wake by side 1");
-        to_send = '{30, 30};
-        wait_drained(100_000);
-        check_all_delivered();
-        report_power();
+        final_traffic(30);
       end
       // Both sides request in the same cycle, so the LP_REQ words cross and each side answers
       // the other's with LP_ACK.
@@ -736,7 +752,7 @@ module ck_link_unit_tb;
         manual  = '{1'b1, 1'b1};
         to_send = '{20, 20};
         wait_drained(100_000);
-        while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
+        wait_both_idle();
         manual_ctl[0].request = 1'b1;
         manual_ctl[1].request = 1'b1;
         wait_state(PWR_LOW, 5000, "entry");
@@ -751,10 +767,7 @@ module ck_link_unit_tb;
         manual_ctl[0].wake = 1'b1;
         wait_state(PWR_ON, 5000, "wake by side 0");
         manual_ctl[0].wake = 1'b0;
-        to_send = '{20, 20};
-        wait_drained(100_000);
-        check_all_delivered();
-        report_power();
+        final_traffic(20);
       end
       // Side 1 is reset while both sides sleep. Its PHY wakes with the reset, side 0 sees
       // wake_det, and the bring-up acts on the fresh partner.
@@ -835,10 +848,8 @@ module ck_link_unit_tb;
         manual  = '{1'b1, 1'b1};
         to_send = '{10, 10};
         wait_drained(100_000);
-        while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
-        manual_ctl[0].request = 1'b1;
-        wait_word(0, CTL_LP_REQ, 200, "request");
-        manual_ctl[0].request = 1'b0;
+        wait_both_idle();
+        side0_request("request");
         manual_ctl[0].wake = 1'b1;
         to_send[0] = 1;
         time_first_flit(0, 200, flit_cycles);
@@ -861,10 +872,7 @@ module ck_link_unit_tb;
           $error("expected one LP_ACK, one LP_CANCEL, no refusal and no entry");
           errors++;
         end
-        to_send = '{20, 20};
-        wait_drained(100_000);
-        check_all_delivered();
-        report_power();
+        final_traffic(20);
       end
       // Demand reaches side 1 in the cycle its LP_ACK leaves, so it must follow side 0 into low
       // power and wake at once. The time to its first flit is the worst case of Power, here
@@ -874,7 +882,7 @@ module ck_link_unit_tb;
         manual  = '{1'b1, 1'b1};
         to_send = '{10, 10};
         wait_drained(100_000);
-        while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
+        wait_both_idle();
         manual_ctl[0].request = 1'b1;
         wait_word(1, CTL_LP_ACK, 200, "answer");
         manual_ctl[0].request = 1'b0;
@@ -891,10 +899,7 @@ module ck_link_unit_tb;
           errors++;
         end
         manual_ctl[1].wake = 1'b0;
-        to_send = '{20, 20};
-        wait_drained(100_000);
-        check_all_delivered();
-        report_power();
+        final_traffic(20);
       end
       // Both sides ask, side 1 a few cycles after side 0, and demand reaches side 0 around the
       // time it gets side 1's LP_REQ. Side 0 refuses that request and withdraws its own, or
@@ -916,10 +921,8 @@ module ck_link_unit_tb;
               retrains_before[side] = evt_count[side][4];
               entries_before[side]  = lp_entries[side];
             end
-            while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
-            manual_ctl[0].request = 1'b1;
-            wait_word(0, CTL_LP_REQ, 200, "side 0 request");
-            manual_ctl[0].request = 1'b0;
+            wait_both_idle();
+            side0_request("side 0 request");
             wait_cycles(delay);
             manual_ctl[1].request = 1'b1;
             wait_cycles(1);
@@ -951,10 +954,7 @@ module ck_link_unit_tb;
           end
         end
         $display("rounds in which both sides entered: %0d of %0d", both_entered, 17 * 8);
-        to_send = '{20, 20};
-        wait_drained(100_000);
-        check_all_delivered();
-        report_power();
+        final_traffic(20);
       end
       // Lock at side 0 drops just after its LP_REQ left while side 1 refuses, so side 0 sleeps
       // alone. Side 1 retrains, and its wake probe must stop the TRAIN words before raising
@@ -964,10 +964,8 @@ module ck_link_unit_tb;
         manual_ctl[1].wake = 1'b1;
         to_send = '{10, 10};
         wait_drained(100_000);
-        while (!(pwr[0].idle && pwr[1].idle)) wait_cycles(1);
-        manual_ctl[0].request = 1'b1;
-        wait_word(0, CTL_LP_REQ, 200, "request");
-        manual_ctl[0].request = 1'b0;
+        wait_both_idle();
+        side0_request("request");
         u_phy.drop_lock(1, 30);
         while (pwr[0].state != PWR_LOW && cycle < 10_000) wait_cycles(1);
         while (probes[1] == 0 && cycle < 10_000) wait_cycles(1);
@@ -978,10 +976,7 @@ module ck_link_unit_tb;
           $error("expected side 0 alone in low power and a wake probe from side 1");
           errors++;
         end
-        to_send = '{20, 20};
-        wait_drained(100_000);
-        check_all_delivered();
-        report_power();
+        final_traffic(20);
       end
       "errors": begin
         u_phy.set_error_rate(0, 200);
