@@ -897,6 +897,14 @@ module ck_eject_tb;
     return base;
   endfunction
 
+  // A message that must complete with ST_OK, at a fresh address
+  task automatic send_ok(int host, int conn, int seq, int total, logic [31:0] imm);
+    longint unsigned base;
+    base = random_base(total);
+    expect_message(conn, seq, base, total, imm, ST_OK);
+    send_message(host, conn, seq, base, total, imm);
+  endtask
+
   // Messages of many sizes on many connections, over both outputs.
   task automatic test_random(int messages);
     int sizes[] = '{1, 31, 32, 33, 255, 256, 257, 1000, 4096, 4097, 8192};
@@ -952,9 +960,7 @@ module ck_eject_tb;
     send_message(0, 6, 0, random_base(40), 40, 0);
     exp_drop += 1;
     // the connection still works afterwards
-    base = random_base(70);
-    expect_message(4, 0, base, 70, 32'h4, ST_OK);
-    send_message(0, 4, 0, base, 70, 32'h4);
+    send_ok(0, 4, 0, 70, 32'h4);
     // a packet past the end of that message finds it closed
     begin
       ck_hdr_t hdr;
@@ -967,19 +973,13 @@ module ck_eject_tb;
       exp_drop++;
     end
     // sequence gap: seq 1 missing, then an old seq 1 arrives and is dropped
-    base = random_base(64);
-    expect_message(8, 0, base, 64, 32'h10, ST_OK);
-    send_message(1, 8, 0, base, 64, 32'h10);
+    send_ok(1, 8, 0, 64, 32'h10);
     exp_cpl[8].push_back('{8, 1, 0, 32'h0, ST_SEQ_GAP});
     exp_gap++;
-    base = random_base(300);
-    expect_message(8, 2, base, 300, 32'h12, ST_OK);
-    send_message(1, 8, 2, base, 300, 32'h12);
+    send_ok(1, 8, 2, 300, 32'h12);
     send_message(1, 8, 1, random_base(300), 300, 0);
     exp_drop += 2;
-    base = random_base(33);
-    expect_message(8, 3, base, 33, 32'h13, ST_OK);
-    send_message(1, 8, 3, base, 33, 32'h13);
+    send_ok(1, 8, 3, 33, 32'h13);
     wait_done();
   endtask
 
@@ -1054,9 +1054,7 @@ module ck_eject_tb;
       sent_packets++;
       exp_drop++;
     end
-    base = random_base(100);
-    expect_message(10, 1, base, 100, 32'hAB, ST_OK);
-    send_message(0, 10, 1, base, 100, 32'hAB);
+    send_ok(0, 10, 1, 100, 32'hAB);
     wait_done();
   endtask
 
@@ -1073,9 +1071,7 @@ module ck_eject_tb;
     @(posedge clk);
     rconn_reset <= 1'b0;
     repeat (5) @(posedge clk);
-    base = random_base(200);
-    expect_message(11, 0, base, 200, 32'h2, ST_OK);
-    send_message(1, 11, 0, base, 200, 32'h2);
+    send_ok(1, 11, 0, 200, 32'h2);
     wait_done();
   endtask
 
@@ -1094,19 +1090,14 @@ module ck_eject_tb;
   // the headers of another connection pass the check stage. Every reset must take effect, so
   // connections that had reached sequence 2 take sequence 0 again afterwards.
   task automatic test_reset_pair();
-    longint unsigned base;
     for (int conn = 50; conn < 54; conn++) begin
       for (int seq = 0; seq < 2; seq++) begin
-        base = random_base(200);
-        expect_message(conn, seq, base, 200, 32'(4 * conn + seq), ST_OK);
-        send_message(conn % 2, conn, seq, base, 200, 32'(4 * conn + seq));
+        send_ok(conn % 2, conn, seq, 200, 32'(4 * conn + seq));
       end
     end
     wait_done();
     for (int seq = 0; seq < 32; seq++) begin
-      base = random_base(100);
-      expect_message(12, seq, base, 100, 32'(seq), ST_OK);
-      send_message(seq % 2, 12, seq, base, 100, 32'(seq));
+      send_ok(seq % 2, 12, seq, 100, 32'(seq));
     end
     for (int pair = 0; pair < 8; pair++) begin
       repeat (3 + pair) @(posedge clk);
@@ -1116,46 +1107,28 @@ module ck_eject_tb;
     end
     wait_done();
     for (int conn = 50; conn < 54; conn++) begin
-      base = random_base(200);
-      expect_message(conn, 0, base, 200, 32'(conn), ST_OK);
-      send_message(conn % 2, conn, 0, base, 200, 32'(conn));
+      send_ok(conn % 2, conn, 0, 200, 32'(conn));
     end
     wait_done();
   endtask
 
   // An entry complete at RCONN_RESET is released once its writes are back, after software has
   // moved the connection to a new generation. Its ACK must carry the message's own generation,
-  // so that the sender drops it rather than take it for a new message of the same number.
-  task automatic test_reset_ack_gen();
-    longint unsigned base;
+  // so that the sender drops it rather than take it for a new message of the same number. With
+  // move_source the connection is also given to another source and send connection before the
+  // old entry's writes are back, and the ACK still goes to the sender of the message.
+  task automatic test_reset_ack(int host, int conn, logic [31:0] imm, bit move_source);
     b_latency = 200;
-    base = random_base(300);
-    expect_message(42, 0, base, 300, 32'h420, ST_OK);
-    send_message(0, 42, 0, base, 300, 32'h420);
+    send_ok(host, conn, 0, 300, imm);
     wait_bytes(300);
     repeat (20) @(posedge clk);
     if (b_due.size() == 0) fail("write responses back before the reset");
-    rconn[42].gen = GEN_W'(42 + 4);
-    pulse_rconn_reset(42);
-    wait_done();
-    b_latency = 6;
-  endtask
-
-  // As above, with the connection given to another source and send connection before the old
-  // entry's writes are back. Its ACK still goes to the sender of the message.
-  task automatic test_reset_ack_dst();
-    longint unsigned base;
-    b_latency = 200;
-    base = random_base(300);
-    expect_message(43, 0, base, 300, 32'h430, ST_OK);
-    send_message(1, 43, 0, base, 300, 32'h430);
-    wait_bytes(300);
-    repeat (20) @(posedge clk);
-    if (b_due.size() == 0) fail("write responses back before the reset");
-    rconn[43].src = conn_src(7);
-    rconn[43].remote_conn = CONN_W'(7 ^ 21);
-    rconn[43].gen = GEN_W'(43 + 4);
-    pulse_rconn_reset(43);
+    if (move_source) begin
+      rconn[conn].src = conn_src(7);
+      rconn[conn].remote_conn = CONN_W'(7 ^ 21);
+    end
+    rconn[conn].gen = GEN_W'(conn + 4);
+    pulse_rconn_reset(conn);
     wait_done();
     b_latency = 6;
   endtask
@@ -1309,12 +1282,9 @@ module ck_eject_tb;
     end
     // the connections still take messages
     for (int conn = 20; conn < 24; conn++) begin
-      longint unsigned base;
       int seq;
-      seq  = next_seq[conn]++;
-      base = random_base(600);
-      expect_message(conn, seq, base, 600, 32'(conn), ST_OK);
-      send_message(conn % 2, conn, seq, base, 600, 32'(conn));
+      seq = next_seq[conn]++;
+      send_ok(conn % 2, conn, seq, 600, 32'(conn));
     end
     wait_done();
   endtask
@@ -1328,23 +1298,18 @@ module ck_eject_tb;
     valid_pct = 100;
     offer_in_reset = 1'b1;
     for (int conn = 0; conn < NCONN; conn++) begin
-      longint unsigned base;
       wait_done();
       @(posedge clk);
       rst_n <= 1'b0;
       rconn_reset_idx <= CONN_W'(conn);
       // a block reset starts every connection again at sequence number zero
       last_ack.delete();
-      base = random_base(1000);
-      expect_message(conn, 0, base, 1000, 32'(conn), ST_OK);
-      send_message(conn % 2, conn, 0, base, 1000, 32'(conn));
+      send_ok(conn % 2, conn, 0, 1000, 32'(conn));
       // a message of the next connection on the other output in the same cycles
       if (conn % 4 >= 2) begin
         int other;
         other = (conn + 1) % NCONN;
-        base  = random_base(1000);
-        expect_message(other, 0, base, 1000, 32'(other), ST_OK);
-        send_message(1 - conn % 2, other, 0, base, 1000, 32'(other));
+        send_ok(1 - conn % 2, other, 0, 1000, 32'(other));
       end
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
@@ -1363,16 +1328,13 @@ module ck_eject_tb;
     valid_pct = 100;
     offer_in_reset = 1'b1;
     for (int round = 0; round < 8; round++) begin
-      longint unsigned base;
       int conn;
       conn = 40 + round;
       wait_done();
       @(posedge clk);
       rst_n <= 1'b0;
       last_ack.delete();
-      base = random_base(700);
-      expect_message(conn, 0, base, 700, 32'(round), ST_OK);
-      send_message(round % 2, conn, 0, base, 700, 32'(round));
+      send_ok(round % 2, conn, 0, 700, 32'(round));
       repeat (3) @(posedge clk);
       rst_n           <= 1'b1;
       rconn_reset     <= 1'b1;
@@ -1483,10 +1445,7 @@ module ck_eject_tb;
     b_latency = 20;
     for (int index = 0; index < 40; index++) begin
       for (int conn = 0; conn < 2; conn++) begin
-        longint unsigned base;
-        base = random_base(2048);
-        expect_message(conn, index, base, 2048, 32'(index), ST_OK);
-        send_message(conn, conn, index, base, 2048, 32'(index));
+        send_ok(conn, conn, index, 2048, 32'(index));
       end
     end
     wait_done();
@@ -1529,16 +1488,10 @@ module ck_eject_tb;
     int held_key;
     base = random_base(4100);
     expect_rdv(0, 30, 0, base, 4100, 32'h300, 1'b0);
-    base = random_base(300);
-    expect_message(30, 1, base, 300, 32'h301, ST_OK);
-    send_message(0, 30, 1, base, 300, 32'h301);
-    base = random_base(64);
-    expect_message(30, 2, base, 64, 32'h302, ST_OK);
-    send_message(0, 30, 2, base, 64, 32'h302);
+    send_ok(0, 30, 1, 300, 32'h301);
+    send_ok(0, 30, 2, 64, 32'h302);
     // another connection is not held up
-    base = random_base(500);
-    expect_message(31, 0, base, 500, 32'h310, ST_OK);
-    send_message(1, 31, 0, base, 500, 32'h310);
+    send_ok(1, 31, 0, 500, 32'h310);
     wait_cts(30, 0);
     wait_quiet();
     repeat (200) @(posedge clk);
@@ -1650,9 +1603,7 @@ module ck_eject_tb;
       longint unsigned base;
       base = random_base(5000);
       expect_rdv(0, 4, 1, base, 5000, 32'h401);
-      base = random_base(600);
-      expect_message(5, 1, base, 600, 32'h501, ST_OK);
-      send_message(1, 5, 1, base, 600, 32'h501);
+      send_ok(1, 5, 1, 600, 32'h501);
     end
     wait_done();
   endtask
@@ -1827,11 +1778,8 @@ module ck_eject_tb;
     valid_pct = 100;
     for (int index = 0; index < CFG.tracker_entries + 4; index++) begin
       int conn;
-      longint unsigned base;
       conn = index % 4;
-      base = random_base(32);
-      expect_message(conn, index / 4, base, 32, 32'(index), ST_OK);
-      send_message(conn % 2, conn, index / 4, base, 32, 32'(index));
+      send_ok(conn % 2, conn, index / 4, 32, 32'(index));
       while (queued_flits() > 200) @(posedge clk);
       // the last four wait for the completions that free their entries
       if (index == CFG.tracker_entries - 1) wait_quiet(50_000);
@@ -2115,9 +2063,7 @@ module ck_eject_tb;
     ni_cfg.msg_timeout = 24'(TIMEOUT);
     hold_cpl = 1'b1;
     for (int conn = 33; conn < 37; conn++) begin
-      base = random_base(64);
-      expect_message(conn, 0, base, 64, 32'(conn), ST_OK);
-      send_message(conn % 2, conn, 0, base, 64, 32'(conn));
+      send_ok(conn % 2, conn, 0, 64, 32'(conn));
     end
     wait_quiet();
     base = random_base(1000);
@@ -2229,8 +2175,8 @@ module ck_eject_tb;
       "reset_first": test_reset_first();
       "rcv_reset": test_rcv_reset();
       "reset_pair": test_reset_pair();
-      "reset_ack_gen": test_reset_ack_gen();
-      "reset_ack_dst": test_reset_ack_dst();
+      "reset_ack_gen": test_reset_ack(0, 42, 32'h420, 1'b0);
+      "reset_ack_dst": test_reset_ack(1, 43, 32'h430, 1'b1);
       "timeout_held": test_timeout_held();
       "timeout_edge": test_timeout_edge(1'b0);
       "timeout_edge_late": test_timeout_edge(1'b1);
