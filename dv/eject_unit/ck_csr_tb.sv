@@ -124,6 +124,17 @@ module ck_csr_tb;
     @(posedge clk);
   endtask
 
+  // One cycle of drop_pkt, cleared while the caller goes on
+  task automatic drop_pkt_pulse();
+    eject_evt.drop_pkt <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        eject_evt.drop_pkt <= 1'b0;
+      end
+    join_none
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && sconn_reset) begin
       sconn_resets++;
@@ -476,24 +487,12 @@ module ck_csr_tb;
 
     // an event signalled in the setup cycle of a clearing write reaches the counter and the
     // status bit in its access cycle, so it is counted after the clear and keeps the bit set
-    eject_evt.drop_pkt <= 1'b1;
-    fork
-      begin
-        @(posedge clk);
-        eject_evt.drop_pkt <= 1'b0;
-      end
-    join_none
+    drop_pkt_pulse();
     wr(16'hB00 + 4 * 5, 32'h0);
     rd_check(16'hB00 + 4 * 5, 32'd1);
     wr(16'h024, 32'h0000_0080);
     rd_check(16'h024, 32'h0);
-    eject_evt.drop_pkt <= 1'b1;
-    fork
-      begin
-        @(posedge clk);
-        eject_evt.drop_pkt <= 1'b0;
-      end
-    join_none
+    drop_pkt_pulse();
     wr(16'h024, 32'h0000_0080);
     rd_check(16'h024, 32'h0000_0080);
     wr(16'h024, 32'h0000_0080);
