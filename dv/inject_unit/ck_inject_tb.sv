@@ -1049,12 +1049,18 @@ module ck_inject_tb;
   endtask
 
   // SCENARIOS
+  // One message of each length, spread over the queues and the enabled connections
+  task automatic sized_msgs(input int unsigned lengths[], input longint unsigned local_step,
+                            input longint unsigned remote_step);
+    foreach (lengths[i]) begin
+      add_msg(i % 4, i % (CONNS_USED - 1), 64'h1_0000 + local_step * i + 64'h0fe0 * (i % 2),
+              64'h8000_0000 + remote_step * i, lengths[i]);
+    end
+  endtask
+
   task automatic directed();
     int unsigned lengths[] = '{1, 32, 33, 256, 257, 8192, 4000, 100};
-    foreach (lengths[i]) begin
-      add_msg(i % 4, i % (CONNS_USED - 1), 64'h1_0000 + 64'h3000 * i + 64'h0fe0 * (i % 2),
-              64'h8000_0000 + 64'h4000 * i, lengths[i]);
-    end
+    sized_msgs(lengths, 64'h3000, 64'h4000);
     // Refused: misaligned, oversized, empty, disabled connection, connection out of range.
     add_msg(1, 2, 64'h2_0010, 64'h9000_0000, 64);
     add_msg(2, 3, 64'h2_0000, 64'h9000_0004, 64);
@@ -1099,10 +1105,7 @@ module ck_inject_tb;
   // transfer, on connections of both host parities.
   task automatic rdv_directed();
     int unsigned lengths[] = '{1024, 1025, 4096, 9000, 300, 65536, 2048, 1100};
-    foreach (lengths[i]) begin
-      add_msg(i % 4, i % (CONNS_USED - 1), 64'h1_0000 + 64'h2_0000 * i + 64'h0fe0 * (i % 2),
-              64'h8000_0000 + 64'h4_0000 * i, lengths[i]);
-    end
+    sized_msgs(lengths, 64'h2_0000, 64'h4_0000);
     error_line[64'h30_0000+1024+64] = 1;
     add_msg(1, 3, 64'h30_0000, 64'h9100_0000, 5000);
   endtask
@@ -1320,6 +1323,19 @@ module ck_inject_tb;
     end
   endtask
 
+  // Memory, completion and response settings shared by the random tests
+  function automatic void random_settings();
+    read_latency = 1 + $urandom % 30;
+    ar_ready_percent = 60;
+    r_valid_percent = 80;
+    cpl_ready_percent = 40;
+    credit_delay_max = 60;
+    resp_delay_max = 200;
+    nack_percent = 10;
+    error_percent = 10;
+    send_resp_percent = 20;
+  endfunction
+
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1368,15 +1384,7 @@ module ck_inject_tb;
 
     case (test_name)
       "random": begin
-        read_latency = 1 + $urandom % 30;
-        ar_ready_percent = 60;
-        r_valid_percent = 80;
-        cpl_ready_percent = 40;
-        credit_delay_max = 60;
-        resp_delay_max = 200;
-        nack_percent = 10;
-        error_percent = 10;
-        send_resp_percent = 20;
+        random_settings();
         resp_to_send = 300;
         num_msgs = 300;
       end
@@ -1411,15 +1419,7 @@ module ck_inject_tb;
       "rdv_random": begin
         adaptive = 1;
         eager_max = 1024;
-        read_latency = 1 + $urandom % 30;
-        ar_ready_percent = 60;
-        r_valid_percent = 80;
-        cpl_ready_percent = 40;
-        credit_delay_max = 60;
-        resp_delay_max = 200;
-        nack_percent = 10;
-        error_percent = 10;
-        send_resp_percent = 20;
+        random_settings();
         resp_to_send = 200;
         num_msgs = 250;
       end
