@@ -384,6 +384,21 @@ module ck_inject_tb;
     answers.push_back(a);
   endfunction
 
+  // A CTS that carries the tracker index the message holds
+  function automatic answer_t cts_answer(input int unsigned id, input longint unsigned due);
+    answer_t a;
+    a.due = due;
+    a.id = id;
+    a.resp = '0;
+    a.resp.ptype = PT_CTS;
+    a.resp.conn = CONN_W'(msgs[id].conn);
+    a.resp.gen = msgs[id].gen;
+    a.resp.seq = MSG_SEQ_W'(msgs[id].seq);
+    a.resp.tracker = TRACKER_W'(msgs[id].tracker);
+    a.resp.xfer = XFER_W'(msgs[id].xfer);
+    return a;
+  endfunction
+
   // The receiver's tracker index is drawn here, one per transfer.
   function automatic void schedule_cts(input int unsigned id, input int unsigned extra);
     answer_t a;
@@ -396,15 +411,7 @@ module ck_inject_tb;
     next_tracker = t + 1 + $urandom % 3;
     tracker_owner[t] = id;
     msgs[id].tracker = t;
-    a.due = cycle + 1 + extra + ($urandom % (resp_delay_max + 1));
-    a.id = id;
-    a.resp = '0;
-    a.resp.ptype = PT_CTS;
-    a.resp.conn = CONN_W'(msgs[id].conn);
-    a.resp.gen = msgs[id].gen;
-    a.resp.seq = MSG_SEQ_W'(msgs[id].seq);
-    a.resp.tracker = TRACKER_W'(t);
-    a.resp.xfer = XFER_W'(msgs[id].xfer);
+    a = cts_answer(id, cycle + 1 + extra + ($urandom % (resp_delay_max + 1)));
     if (cts_reverse) answers.push_front(a);
     else answers.push_back(a);
   endfunction
@@ -1255,17 +1262,7 @@ module ck_inject_tb;
 
   // A CTS of the old generation, shown again after its connection was reset.
   function automatic void stale_cts(input int unsigned id, input int unsigned extra);
-    answer_t a;
-    a.due = cycle + 1 + extra;
-    a.id = id;
-    a.resp = '0;
-    a.resp.ptype = PT_CTS;
-    a.resp.conn = CONN_W'(msgs[id].conn);
-    a.resp.gen = msgs[id].gen;
-    a.resp.seq = MSG_SEQ_W'(msgs[id].seq);
-    a.resp.tracker = TRACKER_W'(msgs[id].tracker);
-    a.resp.xfer = XFER_W'(msgs[id].xfer);
-    answers.push_back(a);
+    answers.push_back(cts_answer(id, cycle + 1 + extra));
   endfunction
 
   // Connection 1 is reset while its message 5, a 1 MiB rendezvous, has over 4,000 DATA packets
