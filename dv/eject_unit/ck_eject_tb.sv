@@ -334,16 +334,10 @@ module ck_eject_tb;
       if (packet > 0 && skip_next) break;
       bytes = total - 256 * packet > 256 ? 256 : total - 256 * packet;
       len = (bytes + 31) / 32;
-      hdr = '0;
-      hdr.route.dst = '{z: 5'd1, y: 5'd2, x: 5'd3};
-      hdr.route.src = conn_src(conn);
+      hdr = request_header(conn, seq, packet == 0 ? PT_EAGER_FIRST : PT_EAGER_NEXT, len);
       if (bad_src) hdr.route.src.x = hdr.route.src.x + 1'b1;
       hdr.route.dst_host = host[0];
-      hdr.route.len = LEN_W'(len);
-      hdr.route.ptype = packet == 0 ? PT_EAGER_FIRST : PT_EAGER_NEXT;
-      hdr.conn = CONN_W'(conn);
       hdr.gen = GEN_W'(conn + 3 + gen_delta);
-      hdr.seq = MSG_SEQ_W'(seq);
       if (packet == 0) begin
         hdr.msg.first.addr  = ADDR_W'(base);
         hdr.msg.first.total = MSG_LEN_W'(total);
@@ -1237,15 +1231,8 @@ module ck_eject_tb;
   // follow it, continues no open message and must be dropped without a write.
   task automatic send_stray_next(int host, int conn, int seq, int offset, int len);
     ck_hdr_t hdr;
-    hdr = '0;
-    hdr.route.dst = '{z: 5'd1, y: 5'd2, x: 5'd3};
-    hdr.route.src = conn_src(conn);
+    hdr = request_header(conn, seq, PT_EAGER_NEXT, len);
     hdr.route.dst_host = host[0];
-    hdr.route.len = LEN_W'(len);
-    hdr.route.ptype = PT_EAGER_NEXT;
-    hdr.conn = CONN_W'(conn);
-    hdr.gen = GEN_W'(conn + 3);
-    hdr.seq = MSG_SEQ_W'(seq);
     hdr.msg.data.offset = OFFSET_W'(offset);
     port_queue[host].push_back(header_flit(hdr, 1'b0));
     for (int beat = 0; beat < len; beat++) begin
