@@ -1714,11 +1714,32 @@ module ck_eject_tb;
     wait_done();
   endtask
 
+  // Requests are driven until output 0 has no request credit left
+  task automatic wait_request_credits_used();
+    int waited;
+    waited = 0;
+    while ((credits_left[0][0] != 0 || drive_inside[0]) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (50) @(posedge clk);
+    if (credits_left[0][0] != 0) fail("request credits not used up");
+  endtask
+
+  task automatic wait_responses_taken(string what);
+    int waited;
+    waited = 0;
+    while (exp_rx[0].size() != 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (exp_rx[0].size() != 0) fail(what);
+  endtask
+
   // With the response queue held, four RTSs take the four request credits of output 0 and
   // their CTSs wait in the queue. An ACK queued behind them must still be taken, because the
   // interface withholds the credits and not the output.
   task automatic test_rsp_behind_req();
-    int waited;
     valid_pct = 100;
     rsp_bound = 200;
     hold_resp = 1'b1;
@@ -1728,25 +1749,14 @@ module ck_eject_tb;
       base = random_base(600);
       expect_rdv(0, 20 + index, 0, base, 600, 32'(index));
     end
-    waited = 0;
-    while ((credits_left[0][0] != 0 || drive_inside[0]) && waited < 500) begin
-      @(posedge clk);
-      waited++;
-    end
-    repeat (50) @(posedge clk);
-    if (credits_left[0][0] != 0) fail("request credits not used up");
+    wait_request_credits_used();
     if (credits_back[0][0] != 0)
       fail($sformatf("%0d request credits returned with the CTSs held", credits_back[0][0]));
     if (port_queue[0].size() != 4) fail($sformatf("%0d RTSs waiting", port_queue[0].size()));
     if (!resp_valid) fail("no CTS waiting in the response queue");
     send_response(0, PT_ACK, 30, 0, ST_OK);
     send_response(0, PT_NACK, 31, 0, ST_NACK);
-    waited = 0;
-    while (exp_rx[0].size() != 0 && waited < 100) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (exp_rx[0].size() != 0) fail("responses behind the RTSs not taken");
+    wait_responses_taken("responses behind the RTSs not taken");
     if (credits_back[0][0] != 0) fail("request credits returned with the CTSs held");
     repeat (200) @(posedge clk);
     if (seen_rts != 4) fail($sformatf("%0d RTSs taken with the credits held", seen_rts));
@@ -1759,7 +1769,6 @@ module ck_eject_tb;
   // EAGER_FIRST holds its request credit until its NACK leaves.
   task automatic test_rsp_behind_nack();
     int credits_before;
-    int waited;
     hold_cpl = 1'b1;
     resp_ready_pct = 100;
     valid_pct = 100;
@@ -1780,22 +1789,11 @@ module ck_eject_tb;
     credits_before = credits_back[0][0];
     for (int seq = 0; seq < 8; seq++) send_message(0, 8, seq, random_base(64), 64, 32'(seq));
     exp_nack = 8;
-    waited   = 0;
-    while ((credits_left[0][0] != 0 || drive_inside[0]) && waited < 500) begin
-      @(posedge clk);
-      waited++;
-    end
-    repeat (50) @(posedge clk);
-    if (credits_left[0][0] != 0) fail("request credits not used up");
+    wait_request_credits_used();
     if (credits_back[0][0] != credits_before) fail("request credits returned with the NACKs held");
     if (seen_nack != 4) fail($sformatf("%0d NACKs with the credits held", seen_nack));
     send_response(0, PT_ACK, 30, 0, ST_OK);
-    waited = 0;
-    while (exp_rx[0].size() != 0 && waited < 100) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (exp_rx[0].size() != 0) fail("response behind the refused messages not taken");
+    wait_responses_taken("response behind the refused messages not taken");
     hold_resp = 1'b0;
     wait_quiet(50_000);
     for (int seq = 0; seq < 8; seq++)
