@@ -1414,7 +1414,7 @@ module ck_inject_tb;
         num_msgs = 24;
       end
       "rdv_random": begin
-        adaptive = 1;
+        adaptive  = 1;
         eager_max = 1024;
         random_settings();
         resp_to_send = 200;

@@ -888,8 +888,8 @@ module ck_link_tb;
     send(6, full ? 300 : 80);
     repeat (gap + 200) @(negedge clk);
     if (full) begin
-      $display("side 1 full rate: %0d stall cycles, longest run %0d", g_side[1].source.stall_cycles,
-               g_side[1].source.longest_stall);
+      $display("side 1 full rate: %0d stall cycles, longest run %0d",
+               g_side[1].source.stall_cycles, g_side[1].source.longest_stall);
       if (g_side[1].source.longest_stall > 8) begin
         fail($sformatf(
              "side 1 stalled %0d cycles in a row while side 0 held a packet open",
@@ -1313,8 +1313,8 @@ module ck_link_tb;
     if (!both_low()) fail("no low-power entry after the held packets were freed");
     for (int unsigned v = 0; v < NUM_VCS; v++) begin
       if (g_side[0].source.owed[v] != 0)
-        fail($sformatf("side 0 VC %0d entered low power owed %0d credits", v,
-                       g_side[0].source.owed[v]));
+        fail($sformatf(
+             "side 0 VC %0d entered low power owed %0d credits", v, g_side[0].source.owed[v]));
     end
     repeat (500) @(negedge clk);
     if (!both_low()) fail("low power left without demand");
