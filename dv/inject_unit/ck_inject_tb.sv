@@ -384,6 +384,21 @@ module ck_inject_tb;
     answers.push_back(a);
   endfunction
 
+  // A CTS that carries the tracker index the message holds
+  function automatic answer_t cts_answer(input int unsigned id, input longint unsigned due);
+    answer_t a;
+    a.due = due;
+    a.id = id;
+    a.resp = '0;
+    a.resp.ptype = PT_CTS;
+    a.resp.conn = CONN_W'(msgs[id].conn);
+    a.resp.gen = msgs[id].gen;
+    a.resp.seq = MSG_SEQ_W'(msgs[id].seq);
+    a.resp.tracker = TRACKER_W'(msgs[id].tracker);
+    a.resp.xfer = XFER_W'(msgs[id].xfer);
+    return a;
+  endfunction
+
   // The receiver's tracker index is drawn here, one per transfer.
   function automatic void schedule_cts(input int unsigned id, input int unsigned extra);
     answer_t a;
@@ -396,15 +411,7 @@ module ck_inject_tb;
     next_tracker = t + 1 + $urandom % 3;
     tracker_owner[t] = id;
     msgs[id].tracker = t;
-    a.due = cycle + 1 + extra + ($urandom % (resp_delay_max + 1));
-    a.id = id;
-    a.resp = '0;
-    a.resp.ptype = PT_CTS;
-    a.resp.conn = CONN_W'(msgs[id].conn);
-    a.resp.gen = msgs[id].gen;
-    a.resp.seq = MSG_SEQ_W'(msgs[id].seq);
-    a.resp.tracker = TRACKER_W'(t);
-    a.resp.xfer = XFER_W'(msgs[id].xfer);
+    a = cts_answer(id, cycle + 1 + extra + ($urandom % (resp_delay_max + 1)));
     if (cts_reverse) answers.push_front(a);
     else answers.push_back(a);
   endfunction
@@ -1049,12 +1056,18 @@ module ck_inject_tb;
   endtask
 
   // SCENARIOS
+  // One message of each length, spread over the queues and the enabled connections
+  task automatic sized_msgs(input int unsigned lengths[], input longint unsigned local_step,
+                            input longint unsigned remote_step);
+    foreach (lengths[i]) begin
+      add_msg(i % 4, i % (CONNS_USED - 1), 64'h1_0000 + local_step * i + 64'h0fe0 * (i % 2),
+              64'h8000_0000 + remote_step * i, lengths[i]);
+    end
+  endtask
+
   task automatic directed();
     int unsigned lengths[] = '{1, 32, 33, 256, 257, 8192, 4000, 100};
-    foreach (lengths[i]) begin
-      add_msg(i % 4, i % (CONNS_USED - 1), 64'h1_0000 + 64'h3000 * i + 64'h0fe0 * (i % 2),
-              64'h8000_0000 + 64'h4000 * i, lengths[i]);
-    end
+    sized_msgs(lengths, 64'h3000, 64'h4000);
     // Refused: misaligned, oversized, empty, disabled connection, connection out of range.
     add_msg(1, 2, 64'h2_0010, 64'h9000_0000, 64);
     add_msg(2, 3, 64'h2_0000, 64'h9000_0004, 64);
@@ -1099,10 +1112,7 @@ module ck_inject_tb;
   // transfer, on connections of both host parities.
   task automatic rdv_directed();
     int unsigned lengths[] = '{1024, 1025, 4096, 9000, 300, 65536, 2048, 1100};
-    foreach (lengths[i]) begin
-      add_msg(i % 4, i % (CONNS_USED - 1), 64'h1_0000 + 64'h2_0000 * i + 64'h0fe0 * (i % 2),
-              64'h8000_0000 + 64'h4_0000 * i, lengths[i]);
-    end
+    sized_msgs(lengths, 64'h2_0000, 64'h4_0000);
     error_line[64'h30_0000+1024+64] = 1;
     add_msg(1, 3, 64'h30_0000, 64'h9100_0000, 5000);
   endtask
@@ -1252,17 +1262,7 @@ module ck_inject_tb;
 
   // A CTS of the old generation, shown again after its connection was reset.
   function automatic void stale_cts(input int unsigned id, input int unsigned extra);
-    answer_t a;
-    a.due = cycle + 1 + extra;
-    a.id = id;
-    a.resp = '0;
-    a.resp.ptype = PT_CTS;
-    a.resp.conn = CONN_W'(msgs[id].conn);
-    a.resp.gen = msgs[id].gen;
-    a.resp.seq = MSG_SEQ_W'(msgs[id].seq);
-    a.resp.tracker = TRACKER_W'(msgs[id].tracker);
-    a.resp.xfer = XFER_W'(msgs[id].xfer);
-    answers.push_back(a);
+    answers.push_back(cts_answer(id, cycle + 1 + extra));
   endfunction
 
   // Connection 1 is reset while its message 5, a 1 MiB rendezvous, has over 4,000 DATA packets
@@ -1320,6 +1320,19 @@ module ck_inject_tb;
     end
   endtask
 
+  // Memory, completion and response settings shared by the random tests
+  function automatic void random_settings();
+    read_latency = 1 + $urandom % 30;
+    ar_ready_percent = 60;
+    r_valid_percent = 80;
+    cpl_ready_percent = 40;
+    credit_delay_max = 60;
+    resp_delay_max = 200;
+    nack_percent = 10;
+    error_percent = 10;
+    send_resp_percent = 20;
+  endfunction
+
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1368,15 +1381,7 @@ module ck_inject_tb;
 
     case (test_name)
       "random": begin
-        read_latency = 1 + $urandom % 30;
-        ar_ready_percent = 60;
-        r_valid_percent = 80;
-        cpl_ready_percent = 40;
-        credit_delay_max = 60;
-        resp_delay_max = 200;
-        nack_percent = 10;
-        error_percent = 10;
-        send_resp_percent = 20;
+        random_settings();
         resp_to_send = 300;
         num_msgs = 300;
       end
@@ -1409,17 +1414,9 @@ module ck_inject_tb;
         num_msgs = 24;
       end
       "rdv_random": begin
-        adaptive = 1;
+        adaptive  = 1;
         eager_max = 1024;
-        read_latency = 1 + $urandom % 30;
-        ar_ready_percent = 60;
-        r_valid_percent = 80;
-        cpl_ready_percent = 40;
-        credit_delay_max = 60;
-        resp_delay_max = 200;
-        nack_percent = 10;
-        error_percent = 10;
-        send_resp_percent = 20;
+        random_settings();
         resp_to_send = 200;
         num_msgs = 250;
       end
