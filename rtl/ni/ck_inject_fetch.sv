@@ -167,28 +167,54 @@ module ck_inject_fetch
 
   // READ ISSUE
   // An RTS has no payload and is cut without a read.
+  ck_axi_ax_t         ar_next;
+  logic               ar_next_valid;
+  logic               ar_next_ready;
   logic [READS_W-1:0] reads;
   logic               reads_ok;
   logic               pkt_room;
   logic               ar_fire;
   logic               rts_fire;
   logic               pkt_push;
+  logic               r_valid_q;  // registered read beat
+  ck_axi_r_t          r_q;
 
   assign reads_ok = 32'(reads) < CFG.axi_max_reads;
-  assign ar_valid = running && src_valid && !rts && reads_ok
+  assign ar_next_valid = running && src_valid && !rts && reads_ok
       && (half[src] || (pkt_room && 32'(stage_free) >= 32'(beats)));
-  assign ar_fire = ar_valid && ar_ready;
+  assign ar_fire = ar_next_valid && ar_next_ready;
   assign rts_fire = running && src_valid && rts && pkt_room;
   assign pkt_push = (ar_fire && !half[src]) || rts_fire;
 
   always_comb begin
-    ar       = '0;
-    ar.id    = '0;
-    ar.addr  = {line, 5'd0};
-    ar.len   = 8'(burst_beats - 1'b1);
-    ar.size  = 3'd5;
-    ar.burst = AXI_BURST_INCR;
+    ar_next       = '0;
+    ar_next.id    = '0;
+    ar_next.addr  = {line, 5'd0};
+    ar_next.len   = 8'(burst_beats - 1'b1);
+    ar_next.size  = 3'd5;
+    ar_next.burst = AXI_BURST_INCR;
   end
+
+  // AR PORT REGISTER
+  // The request leaves from flops, because the cut logic behind it is many levels deep from the
+  // register block's connection resets and a port keeps only a quarter of the cycle outside.
+  logic [1:0] ar_count;
+
+  ck_fifo #(
+      .data_t(ck_axi_ax_t),
+      .DEPTH (2)
+  ) u_ar_reg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (ar_next_valid),
+      .in_ready (ar_next_ready),
+      .in_data  (ar_next),
+      .out_valid(ar_valid),
+      .out_ready(ar_ready),
+      .out_data (ar),
+      .count    (ar_count)
+  );
 
   assign reserve_valid = ar_fire && !half[src];
   assign reserve_beats = beats;
@@ -216,8 +242,8 @@ module ck_inject_fetch
       for (int s = 0; s < SOURCES; s++) half[s] <= 1'b0;
     end else begin
       src_q     <= src;
-      waiting_q <= ar_valid && !ar_ready;
-      reads     <= reads + READS_W'(ar_fire) - READS_W'(r_valid && r_ready && r.last);
+      waiting_q <= ar_next_valid && !ar_next_ready;
+      reads     <= reads + READS_W'(ar_fire) - READS_W'(r_valid_q && r_q.last);
       if (ar_fire) begin
         half[src] <= split;
         if (!half[src]) begin
@@ -317,17 +343,26 @@ module ck_inject_fetch
   assign idle        = head_valid == '0 && reads == '0 && pkt_count == '0;
 
   // READ DATA
-  // Every beat has a reserved staging slot, so read data is never held off.
+  // Every beat has a reserved staging slot, so read data is never held off. A beat is registered
+  // before it reaches the staging macros, whose clock arrives later than the edge that times a
+  // port input, so their write data must come from a flop on the same clock tree.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_valid_q <= 1'b0;
+    else r_valid_q <= r_valid && r_ready;
+  end
+
+  always_ff @(posedge clk) r_q <= r;
+
   assign r_ready     = running;
-  assign beat_valid  = r_valid && r_ready;
-  assign beat_data   = r.data;
-  assign beat_poison = r.resp != AXI_RESP_OKAY;
+  assign beat_valid  = r_valid_q;
+  assign beat_data   = r_q.data;
+  assign beat_poison = r_q.resp != AXI_RESP_OKAY;
   assign read_error  = beat_valid && beat_poison;
 
   // Every read uses ID 0, so the data returns in order.
   logic unused_r;
 
-  assign unused_r = ^{r.id, m.host};
+  assign unused_r = ^{r_q.id, m.host, ar_count};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
