@@ -949,13 +949,15 @@ packet before it has finished its payload reads and the packet's own first paylo
 staged. The payload then follows without gaps unless the memory stalls. An RTS has no payload and
 may leave on its port while the payload of the packet before it still streams on the other port.
 A response goes first at the next packet boundary of its port. At zero load an EAGER_FIRST header
-reaches the router four cycles plus the AXI read latency after the command handshake, and an RTS
+reaches the router six cycles plus the AXI read latency after the command handshake, and an RTS
 three cycles after it.
 
 The interface reads the payload with AXI4 INCR bursts of up to 8 beats of 32 bytes, one per
 packet, or two where the packet's bytes cross a 4 KB boundary. Reads use ID 0, so data returns in
-order, and up to 8 bursts are in flight. A beat returned with SLVERR or DECERR is sent as a
-poisoned flit and counted (``read_error``). DATA packets are read the same way.
+order, and up to 8 bursts are in flight. AR leaves from a two-entry register and every R beat
+is registered before it is staged, so neither channel has logic between the port and a flop.
+A beat returned with SLVERR or DECERR is sent as a poisoned flit and counted (``read_error``).
+DATA packets are read the same way.
 
 Rendezvous. The RTS is cut where the message's EAGER_FIRST would be, so it keeps its connection's
 order. It is header only (``len`` 0, head and tail, ``adaptive`` 0) and carries ``addr``,

@@ -1626,7 +1626,8 @@ module ck_inject_tb;
     if (test_name == "latency") begin
       $display("command to first header at the host input: %0d cycles (read latency %0d)",
                first_header_latency, read_latency);
-      if (first_header_latency > 4 + read_latency) fail("first header late");
+      // The AR and R port registers take one cycle each.
+      if (first_header_latency > 6 + read_latency) fail("first header late");
     end
     if (adaptive) begin
       $display("rendezvous: %0d RTS, %0d DATA packets, %0d on A0, %0d on A1", rts_seen, data_seen,

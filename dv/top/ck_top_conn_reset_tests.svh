@@ -275,6 +275,10 @@
         u_node1.u_cmd.hold_ready_low = 1;
         repeat (EAGER_ACK_HOLD) @(posedge clk);
         u_node0.u_mem.ready_percent = 0;
+
+        // One more message is offered while node 0's memory is stopped, so at least one old
+        // message has its packets leave after the reset, whatever sizes the traffic drew
+        void'(send(0, 0, 2048));
         begin
           longint unsigned quiet_since;
           longint unsigned seen;
