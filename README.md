@@ -97,16 +97,16 @@ lays out one unit at a time. What is missing or missed is under Known issues.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the behavioural build and on the ASAP7 macro build |
-| `make elab` | Yosys (read_slang) elaboration, fails on any latch other than the clock gates', a combinational loop, or an undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on the behavioural build and on the ASAP7 macro build, for the block and for each reduced layout top |
+| `make elab` | Yosys (read_slang) elaboration of the block and of each reduced layout top, fails on any latch other than the clock gates', a combinational loop, or an undriven or multiply driven net |
 | `make test` | builds each testbench once and runs every test in `dv/*/tests.list` in parallel with Verilator, assertions on, random initial state, fixed seeds; `make test TESTS=regex` runs a subset |
-| `make coverage` | runs the suite on the coverage builds of `make test`, merges the data with `verilator_coverage` and fails below 90 % of the RTL's lines or branches or on a cover point of `doc/test_plan.rst` not hit; `MERGE_ONLY=1` checks the data of the last run |
+| `make coverage` | runs the suite on the coverage builds of `make test`, merges the data with `verilator_coverage` and fails below 90 % of the RTL's lines or branches or on a cover point of the test plan not hit; `MERGE_ONLY=1` checks the data of the last run |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (see Formal proofs) and the equivalence proofs of planted faults M06 and M21 |
 | `make mutants` | applies each planted fault of `dv/mutants/mutants.tsv` to a copy and runs its test; `scripts/mutants.py locate` follows rows whose lines moved or whose files were split, `find` runs one row against several tests, and `apply` writes a copy with one row applied |
 | `make torus` | the 4 x 4 x 2 runs of `dv/torus/long.list`: 200,000-cycle runs, adversarial patterns, the offered-load sweep and the bench of routers and links alone (outside CI; `TESTS=regex` picks rows) |
 | `make synth` | OpenROAD flow synthesis of the full-size design on ASAP7 with its SRAM macros, then OpenSTA at the slow corner (outside CI) |
-| `make pnr UNIT=name` | OpenROAD flow layout of one unit at full size on ASAP7 at both corners, then a check of its reports (outside CI, see `doc/flow.rst` for the units) |
-| `make gate` | `gate-test` (the two-node top-level test once per laid-out unit, with that unit's netlist and the project's SRAM models) and `gate-reset` (the whole block's netlist leaving reset from unknown state in Icarus), outside CI |
+| `make pnr UNIT=name` | OpenROAD flow layout of one unit at full size, or of a reduced-size top, on ASAP7 at both corners, then a check of its reports (outside CI, the units are listed under Layout in the implementation and test flow notes) |
+| `make gate` | `gate-test` (the two-node top-level test once per unit netlist, with that unit's netlist and the project's SRAM models) and `gate-reset` (the whole block's netlist leaving reset from unknown state in Icarus), outside CI |
 | `make power` | OpenSTA power of the synthesized netlist with simulated activity, loaded and idle (outside CI) |
 | `make model` | rumur models of the link retry, credit and low-power protocol (outside CI) |
 | `.ci/run` | lint, elab, test, coverage, formal and mutants on one pool of cores, ending with `N passed, N failed`; a missing target or summary is a failure |
@@ -114,7 +114,7 @@ lays out one unit at a time. What is missing or missed is under Known issues.
 The tools are Verilator 5.052, slang 11, Yosys 0.69 with read_slang, OpenROAD flow scripts with
 OpenSTA, Python 3 and rumur. The torus testbench is built at `-O2` with one Verilator thread
 (`dv/torus/build.flags`), the other testbenches at `-O1`, with each test's long sequence
-process at `-O0` because gcc takes too long to optimize it. One 32-node torus build serves every torus row,
+process at `-O0` because gcc takes too long to optimize it. One 32-node torus build serves every row of `ck_torus_tb`,
 and nodes beyond the torus of a row get no clock. The router, eject and link unit benches are
 built with the assertions of `dv/formal` bound in, and the assertion rows share those builds.
 
@@ -145,35 +145,35 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.32 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 98.1 % of lines (2,947 of 3,005), 98.0 % of branches (1,037 of 1,058), 264 runs, on `35d69db` | `make coverage` |
-| test plan cover points (`doc/test_plan.rst`) | every point hit | 84 of 84 | `make coverage` |
+| test plan cover points | every point hit | 84 of 84 | `make coverage` |
 | `.ci/run` on a clean clone with an empty HOME, two cores (`taskset -c 0,1`) | within 120 minutes, aimed under 100 | 62 minutes (3,747 s), 369 passed, 0 failed, on `8edb507`, other cores loaded (see Known issues) | `.ci/run` |
 | `.ci/run` on a clean clone with an empty HOME, eight cores | none set | 22 minutes (1,307 s), 369 passed, 0 failed, on `35d69db`, beside a layout and the end of a gate-level build | `.ci/run` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
 Cells and area per unit, from `make synth` of `b054d32`, whose RTL lands. The worst setup path of
 the block starts in `ck_csr` and ends at an AXI output through `ck_inject` (+352.3 ps). The
-per-unit slacks were read on `78cd2ad`, whose units differ only in `ck_swalloc`.
+slack of a unit is that of the worst setup path ending in it.
 
-| unit | cells | area (um2) | worst slack on `78cd2ad` (ps) |
+| unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
-| `ck_inject` | 159,656 | 24,008 | +344 |
-| `ck_ibuf` (8) | 122,443 | 59,530 | +931 |
-| `ck_eject` | 110,286 | 17,456 | +991 |
-| `ck_vcalloc` | 77,978 | 8,264 | +521 |
-| `ck_link` (6) | 74,326 | 21,133 | +1,559 |
+| `ck_inject` | 159,656 | 24,008 | +490 |
+| `ck_ibuf` (8) | 122,443 | 59,530 | +893 |
+| `ck_eject` | 110,286 | 17,456 | +985 |
+| `ck_vcalloc` | 77,978 | 8,264 | +525 |
+| `ck_link` (6) | 74,326 | 21,133 | +1,536 |
 | `ck_obuf` (8) | 62,283 | 8,919 | +672 |
-| `ck_csr` | 49,726 | 6,535 | +1,043 |
-| `ck_swalloc` | 29,401 | 3,184 | +995 (before the registered bid) |
-| `ck_xbar` | 13,389 | 1,507 | +1,217 (path through it) |
-| `ck_router` wiring and clock gates | 4,119 | 505 | +545 |
-| `ck_pwr` | 1,496 | 201 | +1,682 |
-| `ck_icn` wiring, reset synchronizer | 1,526 | 137 | +329 |
+| `ck_csr` | 49,726 | 6,535 | +1,079 |
+| `ck_swalloc` | 29,401 | 3,184 | +510 |
+| `ck_xbar` | 13,389 | 1,507 | +1,222 (path through it) |
+| `ck_router` wiring and clock gates | 4,119 | 505 | +377 |
+| `ck_pwr` | 1,496 | 201 | +1,683 |
+| `ck_icn` wiring, reset synchronizer | 1,526 | 137 | +352 |
 | total | 706,629 | 151,379 | +352 |
 
 Units laid out by `make pnr UNIT=name` (ASAP7, corners WC and BC, 2,777 ps), at full size or,
 past 40,000 cells, through the reduced-size tops of `syn/pnr_reduced.sv`. Inputs that come from
 other units and the PHY inputs are timed from the clock pin of one of the unit's own flops (see
-`doc/flow.rst`, which also gives each run's command, design and run time).
+Layout in the implementation and test flow notes, which also give each run's command, design and run time).
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | result |
 |---|---|---|---|---|---|---|
@@ -181,7 +181,7 @@ other units and the PHY inputs are timed from the clock pin of one of the unit's
 | `ck_obuf` | 9,905 | 1,315 | 46 % | +386 / +1,082 | +11 / +2.9 | routed, no DRC violation, report passes (earlier design) |
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
 | `ck_link` | 17,500 | 3,983 | 28 % | +831 / +1,069 | +44.0 / +9.3 | routed, no DRC violation, report passes (`04f4d6a`, whose `ck_link` lands, `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25`) |
-| `ck_ibuf` | 20,884 | 7,975 | 37 % | +68 / +699 | +40 / +3.9 | routed, no DRC violation, report passes (`CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 4,344 hold buffers) |
+| `ck_ibuf` | 20,884 | 7,975 | 37 % | +68 / +699 | +40 / +3.9 | routed, no DRC violation, report passes (`e4ae9ea`, an earlier `ck_ibuf` whose macros took the unit's gated clock, `CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 4,344 hold buffers) |
 | `ck_swalloc` | 28,677 after synthesis | | | -21.4 / +675.4 | +17.2 / +2.5 | routed, fails setup at WC (`b054d32`, whose RTL lands; second attempt, listed in Known issues) |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
 | `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left (two attempts, listed in Known issues) |
@@ -260,8 +260,9 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
   112 and 212, against 48.0, 46.6 and 47.1 % on `c2c0ccf` without them. The gain is within the
   spread between seeds, and the 55 % target stays missed. The register on `in_free_valid` inside
   `ck_ibuf` is not needed by the clock but stays, because the router's port timing specifies it.
-- Idle power is 14.2 % of loaded power against the 10 % target (`make power` on the netlist of
-  `make synth` of `78cd2ad`, the RTL before the registered switch bid of `ck_swalloc`: 38.18 mW at load, 5.41 mW idle).
+- Idle power is 14.1 % of loaded power against the 10 % target (`make power` on `b054d32`, whose
+  RTL lands). The figures below are from the run on `78cd2ad`, the RTL before the registered
+  switch bid of `ck_swalloc`, which gave 14.2 % (38.18 mW at load, 5.41 mW idle).
   99.9 % of flops are gated at idle and 89,714 of 89,720 registers carry simulated activity. Idle power is nearly all leakage. The 25
   fake SRAM macros leak 3.22 mW whatever their state, 8.4 % of load power on their own, so the
   target cannot be met in OpenSTA's model with this number of macros. The standard cells alone
@@ -299,7 +300,7 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
   the target is missed, and the limits found are the host ends, the split of each input
   buffer's 21 packet credits between ten VCs, and the buffer's size (see "Fourth attempt"
   below). One AXI read and one write beat per cycle
-  per node cap this message mix at 58.9 %, and the nodes read in only 81.6 % of cycles. The
+  per node cap this message mix at 58.9 %, and the nodes read in only 81.3 % of cycles. The
   routers and links alone carry well over 55 %, so the points are lost at the host ends (see
   "Network against host ends" below). The
   stall probes (`+breakdown`, set in `torus_432_load_short` and `make torus`) split the cycles
@@ -309,14 +310,14 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
 
   | input | head waiting | granted | sending | joined, no read | no output VC | lost allocation | output joined elsewhere | output held elsewhere | hold rule | clock off | other |
   |---|---|---|---|---|---|---|---|---|---|---|---|
-  | X+ | 79.4 | 5.9 | 34.5 | 5.5 | 9.9 | 0.9 | 19.2 | 0.5 | 0.3 | 0.0 | 2.5 |
-  | X- | 80.6 | 5.9 | 34.4 | 5.5 | 11.1 | 1.0 | 19.2 | 0.6 | 0.3 | 0.0 | 2.6 |
-  | Y+ | 76.8 | 5.9 | 33.2 | 6.4 | 7.3 | 0.9 | 20.0 | 0.6 | 0.3 | 0.0 | 2.4 |
-  | Y- | 75.7 | 5.9 | 33.2 | 6.3 | 6.5 | 0.9 | 19.8 | 0.6 | 0.3 | 0.0 | 2.2 |
-  | Z+ | 35.1 | 3.0 | 9.3 | 2.5 | 4.0 | 0.7 | 14.3 | 0.7 | 0.0 | 0.0 | 0.7 |
-  | Z- | 35.1 | 2.9 | 9.1 | 2.6 | 3.8 | 0.7 | 14.5 | 0.7 | 0.0 | 0.0 | 0.7 |
-  | H0 | 55.6 | 5.7 | 19.9 | 0.0 | 18.2 | 0.6 | 8.5 | 0.3 | 0.1 | 0.0 | 2.2 |
-  | H1 | 58.3 | 5.7 | 20.6 | 0.0 | 20.0 | 0.7 | 8.4 | 0.3 | 0.1 | 0.0 | 2.5 |
+  | X+ | 80.2 | 5.9 | 34.3 | 5.3 | 11.5 | 0.8 | 19.2 | 0.5 | 0.4 | 0.0 | 2.3 |
+  | X- | 80.9 | 5.8 | 34.2 | 5.3 | 12.1 | 0.8 | 19.2 | 0.5 | 0.4 | 0.0 | 2.4 |
+  | Y+ | 77.6 | 5.9 | 33.5 | 6.3 | 8.1 | 0.8 | 20.0 | 0.6 | 0.4 | 0.0 | 2.1 |
+  | Y- | 77.4 | 5.9 | 33.5 | 6.2 | 8.0 | 0.8 | 20.0 | 0.6 | 0.4 | 0.0 | 2.1 |
+  | Z+ | 35.3 | 3.0 | 9.3 | 2.5 | 4.3 | 0.6 | 14.3 | 0.7 | 0.0 | 0.0 | 0.6 |
+  | Z- | 35.2 | 2.9 | 9.2 | 2.6 | 4.1 | 0.6 | 14.5 | 0.7 | 0.1 | 0.0 | 0.6 |
+  | H0 | 55.6 | 5.7 | 19.6 | 0.0 | 18.7 | 0.5 | 8.5 | 0.3 | 0.1 | 0.0 | 2.1 |
+  | H1 | 58.2 | 5.7 | 20.4 | 0.0 | 20.3 | 0.5 | 8.5 | 0.3 | 0.1 | 0.0 | 2.3 |
 
   - Network against host ends. These figures were measured on the RTL of `e6c1a5d` at seeds 12,
     112 and 212, with every torus run below 130 MB (`/usr/bin/time -v`).
@@ -382,12 +383,12 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
     cycles at every input. The largest loss is a head whose output is joined to another input
     while no other VC of its input can bid for a free output (14 to 20 % of cycles on the link
     inputs).
-  - Heads without an output VC are mostly ordered packets waiting for a dateline VC credit, 0.25
-    to 0.28 per X input and 0.30 to 0.33 per host input in every cycle, and adaptive packets
-    waiting for an adaptive VC credit (0.15 to 0.19 per X and Y input). Every credit wait found
+  - Heads without an output VC are mostly ordered packets waiting for a dateline VC credit, 0.28
+    to 0.29 per X input and 0.30 to 0.34 per host input in every cycle, and adaptive packets
+    waiting for an adaptive VC credit (0.19 to 0.24 per X and Y input). Every credit wait found
     room for a maximum packet in the downstream input buffer and never all 21 packet slots in use,
     so the waits come from the split of the credits between VCs and from credits in flight, not
-    from one-flit packets filling the buffer. Of the adaptive hops, 3.6 % drop to escape.
+    from one-flit packets filling the buffer. Of the adaptive hops, 3.9 % drop to escape.
   - The first hop backs up into the interface. With a probe in the send side, no AXI read beat
     arrives in about 20 % of cycles of `torus_432_load_short` (mean over the nodes): the send
     side's queue of 8 packets is full in 15.4 % of cycles, 14.8 % with its head packet waiting
@@ -566,6 +567,9 @@ the registered bid the proof of 31 cycles took 37 minutes. The full-size bound i
   fanout on its inputs is lower than in the unit. `ck_pwr`, `ck_obuf` and `ck_xbar` were laid
   out on earlier commits, and their RTL, with every module and package part they use, is the
   same on `b054d32` (the `ck_obuf` run chose its reference flop by an older constraint rule).
+  `ck_ibuf` was laid out on `e4ae9ea`, before each SRAM macro took its clock through one gate
+  from the free clock, and its RTL has changed since, so its layout is not that of the design
+  that lands.
 - Each reduced top is linted, elaborated and simulated at its size: `inject_unit_reduced_random`,
   `eject_unit_reduced_nack` and `csr_reduced_first_cycle` run the unit benches at the tops'
   configurations, and `ck_vcalloc_reduced`, whose unit keeps the full configuration, is not
