@@ -8,6 +8,13 @@ module ck_link_tb;
   localparam int unsigned DRAIN_TIMEOUT = 20000;
   localparam int unsigned CREDIT_SETTLE = 200;
   localparam int unsigned KEEPALIVE_SETTLE = 700;  // keepalive interval of 256, twice, and the loop
+  localparam int unsigned RANDOM_PACKETS_MIN = 1000;
+  localparam int unsigned RANDOM_PACKETS_MAX = 1500;
+  localparam int unsigned RANDOM_ONE_IN_MIN = 400;
+  localparam int unsigned RANDOM_ONE_IN_MAX = 1200;
+  localparam int unsigned RANDOM_FORCED = 8;  // corrupted words per direction
+  localparam int unsigned RANDOM_FORCED_SPAN = 4000;  // words
+  localparam int unsigned RANDOM_MIN_ERRORS = 8;  // corrupted words reaching each receiver
 
   // PACKET RECORD
   class packet_c;
@@ -318,6 +325,17 @@ module ck_link_tb;
         if (evt[side].lost_word) evt_count[side]["lost_word"]++;
         if (evt[side].partner_reset) evt_count[side]["partner_reset"]++;
         if (evt[side].lost_packet) evt_count[side]["lost_packet"]++;
+      end
+    end
+  end
+
+  // Corrupted words reaching a receiver, direction d to side 1 - d
+  int unsigned corrupt_delivered[NUM_SIDES];
+
+  always @(posedge clk) begin
+    for (int dir = 0; dir < NUM_SIDES; dir++) begin
+      if (rst_n[1-dir] && phy.out_lane[dir].valid && phy.out_lane[dir].flipped) begin
+        corrupt_delivered[dir]++;
       end
     end
   end
@@ -944,12 +962,29 @@ module ck_link_tb;
              lost[1], filled[0], filled[1]);
   endtask
 
+  // Random bit errors at a rate drawn per direction. RANDOM_FORCED more words per direction are
+  // corrupted at random places in the first RANDOM_FORCED_SPAN words, so that no seed runs with
+  // too few errors. Every corrupted word that reaches a receiver must be counted there.
   task automatic test_random();
     int unsigned locks;
+    int unsigned packets;
+    int unsigned one_in[NUM_SIDES];
+    int unsigned position;
     bring_up();
+    packets = $urandom_range(RANDOM_PACKETS_MAX, RANDOM_PACKETS_MIN);
     for (int side = 0; side < NUM_SIDES; side++) begin
-      phy.set_error_rate(side, 3000);
+      one_in[side] = $urandom_range(RANDOM_ONE_IN_MAX, RANDOM_ONE_IN_MIN);
+      phy.set_error_rate(side, one_in[side]);
     end
+    for (int dir = 0; dir < NUM_SIDES; dir++) begin
+      position = 0;
+      for (int unsigned n = 0; n < RANDOM_FORCED; n++) begin
+        position += $urandom_range(RANDOM_FORCED_SPAN / RANDOM_FORCED, 20);
+        phy.corrupt_word(dir, position, $urandom_range(PHY_W - 1, 0));
+      end
+    end
+    $display("random: %0d packets per side, error rates one in %0d and %0d", packets, one_in[0],
+             one_in[1]);
     g_side[0].source.gap_permille = 100;
     g_side[1].source.gap_permille = 50;
     g_side[0].source.idle_permille = 300;
@@ -958,14 +993,29 @@ module ck_link_tb;
     g_side[1].source.poison_permille = 10;
     sink_delay(0, 0, 80);
     sink_delay(1, 10, 60);
-    send(300, 300);
+    send(packets, packets);
     locks = $urandom_range(2, 1);
     for (int unsigned n = 0; n < locks; n++) begin
       repeat ($urandom_range(3000, 500)) @(negedge clk);
       phy.drop_lock($urandom_range(1, 0), $urandom_range(40, 5));
     end
     drain();
-    $display("random: errors injected %0d and %0d", phy.error_count[0], phy.error_count[1]);
+
+    // Errors seen by each receiver
+    for (int dir = 0; dir < NUM_SIDES; dir++) begin
+      $display("random: dir %0d errors injected %0d, delivered %0d, crc_error at side %0d %0d",
+               dir, phy.error_count[dir], corrupt_delivered[dir], 1 - dir,
+               events(1 - dir, "crc_error"));
+      if (corrupt_delivered[dir] < RANDOM_MIN_ERRORS) begin
+        fail($sformatf("dir %0d delivered %0d corrupted words, expected at least %0d", dir,
+                       corrupt_delivered[dir], RANDOM_MIN_ERRORS));
+      end
+      if (events(1 - dir, "crc_error") != corrupt_delivered[dir]) begin
+        fail($sformatf("side %0d counted %0d crc_error events for %0d corrupted words", 1 - dir,
+                       events(1 - dir, "crc_error"), corrupt_delivered[dir]));
+      end
+      if (wire_words(1 - dir, "CTL_NAK") == 0) fail($sformatf("side %0d sent no NAK", 1 - dir));
+    end
   endtask
 
   // A NAK that never arrives, so the receiver has to repeat it.
