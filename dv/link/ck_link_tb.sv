@@ -15,6 +15,7 @@ module ck_link_tb;
   localparam int unsigned RANDOM_FORCED = 8;  // corrupted words per direction
   localparam int unsigned RANDOM_FORCED_SPAN = 4000;  // words
   localparam int unsigned RANDOM_MIN_ERRORS = 8;  // corrupted words reaching each receiver
+  localparam int unsigned RANDOM_QUIET = 100;  // cycles without errors before the counts
 
   // PACKET RECORD
   class packet_c;
@@ -329,17 +330,6 @@ module ck_link_tb;
     end
   end
 
-  // Corrupted words reaching a receiver, direction d to side 1 - d
-  int unsigned corrupt_delivered[NUM_SIDES];
-
-  always @(posedge clk) begin
-    for (int dir = 0; dir < NUM_SIDES; dir++) begin
-      if (rst_n[1-dir] && phy.out_lane[dir].valid && phy.out_lane[dir].flipped) begin
-        corrupt_delivered[dir]++;
-      end
-    end
-  end
-
   function automatic int unsigned events(input int unsigned side, input string name);
     return evt_count[side].exists(name) ? evt_count[side][name] : 0;
   endfunction
@@ -493,6 +483,36 @@ module ck_link_tb;
     wire_known[side] = 1'b1;
     wire_next[side]  = 8'(found_seq + 1);
   endtask
+
+  // CORRUPTED WORDS
+  // Words that reach a receiver with an injected error, direction d to side 1 - d. A word whose
+  // sideword still matches a kind and a sequence number is not counted, because a random error
+  // can hit the same bit as a forced one and restore the word.
+  int unsigned corrupt_delivered[NUM_SIDES];
+
+  function automatic logic word_intact(input ck_phy_word_t word);
+    logic [31:0] prefix;
+    logic [31:0] kind_crc[2];
+    prefix = crc_prefix(word.data);
+    if (~ck_crc32_update(ck_crc32_update(prefix, 8'(WK_CTRL)), 8'd0) == word.side) return 1'b1;
+    kind_crc[0] = ck_crc32_update(prefix, 8'(WK_SEQ));
+    kind_crc[1] = ck_crc32_update(prefix, 8'(WK_POISON));
+    for (int seq = 0; seq < 256; seq++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        if (~ck_crc32_update(kind_crc[kind], 8'(seq)) == word.side) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int dir = 0; dir < NUM_SIDES; dir++) begin
+      if (rst_n[1-dir] && phy.out_lane[dir].valid && phy.out_lane[dir].flipped &&
+          !word_intact(phy.out_lane[dir].word)) begin
+        corrupt_delivered[dir]++;
+      end
+    end
+  end
 
   // Every return from training after the first bring-up must send REPLAY before any sequenced
   // word, even with nothing to resend.
@@ -1002,6 +1022,8 @@ module ck_link_tb;
     drain();
 
     // Errors seen by each receiver
+    for (int side = 0; side < NUM_SIDES; side++) phy.set_error_rate(side, 0);
+    repeat (RANDOM_QUIET) @(negedge clk);
     for (int dir = 0; dir < NUM_SIDES; dir++) begin
       $display("random: dir %0d errors injected %0d, delivered %0d, crc_error at side %0d %0d",
                dir, phy.error_count[dir], corrupt_delivered[dir], 1 - dir,
