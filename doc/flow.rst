@@ -421,6 +421,8 @@ we note what does not scale:
 ``make lint`` and ``make elab`` check every top as they check the block. The lint of a top adds
 the waivers of ``syn/pnr_reduced.vlt``, because at a reduced size the connection and tracker
 indexes keep their full-size widths and Verilator reports the upper bits, which select nothing.
+It finds 17 such indexes in ``ck_inject`` and 68 in ``ck_eject`` (6-bit connection and 8-bit
+tracker indexes into tables of 4 and 64 entries), and they are waived for those tops only.
 The three tops with a configuration of their own take it from constants of ``ck_reduced_pkg``
 (``CK_INJECT_REDUCED_CFG``, ``CK_EJECT_REDUCED_CFG`` and ``CK_CSR_REDUCED_CFG``). Each unit bench
 takes its top's constant when ``CK_REDUCED`` is defined, as its file list ``tb_reduced.f`` (or

@@ -1,0 +1,724 @@
+Measurements and investigations
+===============================
+
+These notes keep the measurements behind the block's results and known issues, and the attempts
+made on the targets that are still missed.
+
+Torus throughput
+----------------
+
+The 4 x 4 x 2 torus accepts 47.8 % of bisection capacity at full offered load against the target
+of 55 % (``make torus``, ``torus_432_load``, 190,000 cycles, on ``b054d32``, whose RTL lands). The
+best figure measured on any design that landed is 48.0 % (``c2c0ccf``). After four attempts the
+target is missed, and the limits found are the host ends, the split of each input buffer's 21
+packet credits between ten VCs, and the buffer's size (see Fourth attempt). One AXI read and one
+write beat per cycle per node cap this message mix at 58.9 %, and the nodes read in only 81.3 %
+of cycles. The routers and links alone carry well over 55 %, so the points are lost at the host
+ends (see Network against host ends).
+
+Stalls at the router inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stall probes (``+breakdown``, set in ``torus_432_load_short`` and ``make torus``) split the
+cycles in which a head packet waits at a router input as below, in % of cycles and as the mean
+over the 32 nodes of that run. An input that is sending is joined to an output and reads a flit,
+so those cycles cost nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - head waiting
+     - granted
+     - sending
+     - joined, no read
+     - no output VC
+     - lost allocation
+     - output joined elsewhere
+     - output held elsewhere
+     - hold rule
+     - clock off
+     - other
+   * - X+
+     - 80.2
+     - 5.9
+     - 34.3
+     - 5.3
+     - 11.5
+     - 0.8
+     - 19.2
+     - 0.5
+     - 0.4
+     - 0.0
+     - 2.3
+   * - X-
+     - 80.9
+     - 5.8
+     - 34.2
+     - 5.3
+     - 12.1
+     - 0.8
+     - 19.2
+     - 0.5
+     - 0.4
+     - 0.0
+     - 2.4
+   * - Y+
+     - 77.6
+     - 5.9
+     - 33.5
+     - 6.3
+     - 8.1
+     - 0.8
+     - 20.0
+     - 0.6
+     - 0.4
+     - 0.0
+     - 2.1
+   * - Y-
+     - 77.4
+     - 5.9
+     - 33.5
+     - 6.2
+     - 8.0
+     - 0.8
+     - 20.0
+     - 0.6
+     - 0.4
+     - 0.0
+     - 2.1
+   * - Z+
+     - 35.3
+     - 3.0
+     - 9.3
+     - 2.5
+     - 4.3
+     - 0.6
+     - 14.3
+     - 0.7
+     - 0.0
+     - 0.0
+     - 0.6
+   * - Z-
+     - 35.2
+     - 2.9
+     - 9.2
+     - 2.6
+     - 4.1
+     - 0.6
+     - 14.5
+     - 0.7
+     - 0.1
+     - 0.0
+     - 0.6
+   * - H0
+     - 55.6
+     - 5.7
+     - 19.6
+     - 0.0
+     - 18.7
+     - 0.5
+     - 8.5
+     - 0.3
+     - 0.1
+     - 0.0
+     - 2.1
+   * - H1
+     - 58.2
+     - 5.7
+     - 20.4
+     - 0.0
+     - 20.3
+     - 0.5
+     - 8.5
+     - 0.3
+     - 0.1
+     - 0.0
+     - 2.3
+
+- The hold rule, lost allocations, held outputs and clock gating together cost under 2 % of
+  cycles at every input. The largest loss is a head whose output is joined to another input
+  while no other VC of its input can bid for a free output (14 to 20 % of cycles on the link
+  inputs).
+- Heads without an output VC are mostly ordered packets waiting for a dateline VC credit, 0.28
+  to 0.29 per X input and 0.30 to 0.34 per host input in every cycle, and adaptive packets
+  waiting for an adaptive VC credit (0.19 to 0.24 per X and Y input). Every credit wait found
+  room for a maximum packet in the downstream input buffer and never all 21 packet slots in use,
+  so the waits come from the split of the credits between VCs and from credits in flight, not
+  from one-flit packets filling the buffer. Of the adaptive hops, 3.9 % drop to escape.
+- The first hop backs up into the interface. With a probe in the send side, no AXI read beat
+  arrives in about 20 % of cycles of ``torus_432_load_short`` (mean over the nodes). The send
+  side's queue of 8 packets is full in 15.4 % of cycles, 14.8 % with its head packet waiting
+  for a host input credit, the staging buffer is full in 1.5 %, an RTS is being cut in 1.4 %
+  and read data is on its way in 1.2 %. A full window, message table or tracker and a wait for
+  CTS take no measurable share. Because that queue is shared by both host ports, a host input
+  short of credits also holds up packets for the other port (about 11 % of cycles on each).
+
+Network against host ends
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures were measured on the RTL of ``e6c1a5d`` at seeds 12, 112 and 212, with every torus
+run below 130 MB (``/usr/bin/time -v``).
+
+The routers and links alone (``ck_net_tb``, one ``ck_router``, six ``ck_link`` and ``ck_pwr`` per
+node) carry 66.1, 67.1 and 66.4 % of bisection capacity (``net_432_load_<seed>``). Their host
+inputs are fed with maximum packets by the interface's rules, 26 % ordered on D0 at the pair's
+host port and the rest adaptive DATA on A0 and A1 in turn, both inputs always offered a packet,
+to uniform random destinations. Their host outputs are taken at line rate. With 55 % offered
+they accept 55.0 % at every seed (``net_432_offered_55_<seed>``). No packet was lost, duplicated
+or reordered, and every header left each router on an output and VC that the reference model
+allows. Adaptive hops dropped to escape 9 to 10 %.
+
+The full node accepts the following, in % of bisection capacity, against the offered load.
+Offered load counts payload packets only, so RTS, CTS and ACK packets come on top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offered
+     - seed 12
+     - seed 112
+     - seed 212
+   * - 30 %
+     - 30.5 %
+     - 30.4 %
+     - 30.4 %
+   * - 40 %
+     - 38.7 %
+     - 39.2 %
+     - 39.2 %
+   * - 45 %
+     - 42.3 %
+     - 41.7 %
+     - 41.3 %
+   * - 50 %
+     - 43.4 %
+     - 43.4 %
+     - 42.5 %
+   * - 55 %
+     - 43.3 %
+     - 44.3 %
+     - 44.9 %
+   * - 60 %
+     - 45.2 %
+     - 45.6 %
+     - 45.5 %
+   * - full (100 %)
+     - 47.2 %
+     - 49.1 %
+     - 48.3 %
+
+The RTS, CTS and ACK packets add about 1.5 % to what is offered, so the node carries the whole
+offer at 30 % and falls behind it from 40 % on. Between 45 and 55 % offered it accepts 41 to
+45 %, less than the 47 to 49 % at full load, so accepted never peaks above the full-load figure
+and nothing degrades past saturation. The node carries more only with a deep backlog. With 45 to
+55 % offered its command port is empty in 97 to 99 % of cycles and it holds 12 to 27 messages
+per node without a send completion, at full load 76 with the port stalled in 99 % of cycles.
+With 60 % offered, more than one AXI read channel injects (58.1 %), it accepts 45.2 to 45.6 %.
+
+At full load (``torus_432_offered_100_<seed>``, ``+breakdown``), the mean node has an AXI read
+beat in 80.1, 83.6 and 82.1 % of cycles and a write beat in 80.1, 83.3 and 81.8 %, against about
+93 % that 55 % needs. Each host output of the router holds a flit that ``ck_eject`` does not take
+in 16.8 to 19.0 % of cycles. A link input waits on an output joined elsewhere in 16.5 to 18.1 %
+of cycles, of which 11.7 to 13.2 points are for H0 or H1 and 4.8 to 4.9 for another link, so
+ejection backs up into the network. The host inputs wait on a joined output in 7.8 to 8.3 % of
+cycles, nearly all for X and Y links.
+
+So the 7 points are lost at the host ends, not in the routers. The network bench takes both host
+outputs at line rate, up to two flits per cycle, where the interface writes through one AXI
+channel, so it does not tell how much of the ejection loss that single channel costs by itself
+and how much its implementation. The bench runs outside CI in ``make torus``, because its own
+build took 16 minutes on a loaded machine.
+
+We measured the following at the host ends:
+
+- A payload buffer per host output at ejection was measured and not landed. Each output had its
+  own buffer of 16 flits, with an order queue that kept payload in header order on the write
+  channel (about 8,300 flops). ``torus_432_offered_100_<seed>`` gave 48.1, 48.4 and 47.8 % at
+  seeds 12, 112 and 212, against 47.2, 45.7 and 48.3 % on ``04f4d6a``, and 47.3, 48.4 and 46.5 %
+  with 8 flits per output. Host outputs holding a flit not taken fell from 15.5 to 18.3 % of
+  cycles to 9.4 to 10.9 %, AXI write and read beats stayed at 78 to 83 %, and link inputs still
+  waited on a host output joined elsewhere in 10.0 to 11.4 % of cycles (11.6 to 12.8 % without).
+  The gain is within the spread between seeds. Reads sat at their outstanding limit in under
+  1.5 % of cycles, and memory answers in 4 cycles.
+- The send side's queue head waits for a router host-input credit in 20 to 25 % of cycles, and
+  because packets leave in cut order through one queue and one staging ring, it holds up every
+  packet behind it, also those for the other host port or another VC. The network bench sends
+  any queued packet that has a credit, and its ordered packets go to random destinations, where
+  an eager message here sends up to 16 packets in a row to one destination on D0. A send side on
+  which a packet without a credit does not block the others was the next step to measure (a
+  similar change gave 46.9 % before the network bench existed). It was measured in the fourth
+  attempt below.
+
+Early credits
+~~~~~~~~~~~~~
+
+With early credits a freed credit leaves in a CARRIER at the transmitter's first free cycle, and
+the receiver's credit register was taken off the return path. They move
+``torus_432_load_short`` by about one point and not at every seed: 47.2, 49.1 and 48.3 % of
+bisection capacity at seeds 12, 112 and 212, against 48.0, 46.6 and 47.1 % on ``c2c0ccf``
+without them. The gain is within the spread between seeds, and the 55 % target stays missed.
+The register on ``in_free_valid`` inside ``ck_ibuf`` is not needed by the clock but stays,
+because the router's port timing specifies it.
+
+First and second attempts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A first attempt landed two rules, by which the other VCs of an input may bid while the output it
+holds waits for a late flit, and an adaptive packet prefers the productive port whose link has
+fewer packets outstanding. They moved ``make torus`` from 47.2 % to 47.3 %. The switch
+allocator's timing change (old heads chosen a cycle ahead, parallel arbiters) and the network
+interface fixes that land with this design give 48.0 %.
+
+The second attempt measured the changes below on ``torus_432_load_short`` (seed 12, and seed 15
+where the result was close) and landed none of them. On the design they started from, the row
+gave 47.2 % on seed 12 and 46.4 % on seed 15, so the spread between seeds is as large as any
+change measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - seed 12
+     - seed 15
+     - what moved
+   * - adaptive bid prefers a free output, then downstream room
+     - 47.5 %
+     - 45.3 %
+     - output joined elsewhere 16.7 to 15.7 % of link-input cycles
+   * - a second packet bids while its head has no output VC
+     - 47.4 %
+     - 47.3 %
+     - breaks the starvation bound proof (``ck_swalloc_bound.prove`` fails at step 49)
+   * - both of the above
+     - 48.0 %
+     - 45.8 %
+     - ordered row 31.4 to 32.6 %
+   * - adaptive VCs leave two pool slots to the other VCs
+     - 46.4 %
+     -
+     - dateline waits fall by a third, adaptive waits treble, escape drops 4.0 to 8.6 %
+   * - at most four pool slots per VC
+     - 42.2 %
+     -
+     - injection 0.914 to 0.817 flits per cycle
+   * - send side: one packet queue per host port and one for DATA, a staging block per packet
+     - 46.9 %
+     -
+     - heads without an output VC at the router's host inputs 19 to 31 % of cycles, ordered row 32.7 %
+
+The interface change removed the blocking between host ports but moved the wait into the
+router's host inputs, which then wait on dateline and adaptive credits downstream. We took this
+to place the loss in the network, which the network bench has since contradicted. Each input
+buffer is credited in 21 slots of one maximum packet each, whatever the packet's length, with
+one slot reserved per VC and two per escape VC, so 8 VCs share a pool of 9 slots. A pool counted
+in flits is not a candidate, because the requirements give the output units per-VC packet
+credits. The lower injection of the z = 1 layer is not built into the rules, because it reverses
+under small rule changes. Ordered traffic never uses the second dateline VC on a Z ring of two.
+
+Third attempt
+~~~~~~~~~~~~~
+
+The third attempt starts from two what-if runs of ``torus_432_load_short`` that change no
+design. One puts the PHY at 1 cycle each way instead of 20 (``+latency=1``, a short credit loop).
+The other doubles the input buffers with the same reservations (42 packet slots, 384 flits, on a
+copy). A per-link-input report of where the packet credits are (on the wire, held in the input
+buffer, on their way back, idle upstream) and how long a freed credit waits for its next use was
+written for ``+breakdown`` and taken out again, because its first run in
+``torus_432_load_short`` used 24 GB and was stopped by the kernel. It most likely counted from
+the probes' values before reset. The double-size buffer was not built. The short credit loop was
+run on seed 12 only (seeds 15 and 16 did not finish), on ``c2c0ccf``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - PHY each way
+     - window after warm-up
+     - accepted
+     - escape entries
+   * - 20 cycles
+     - 17,000 after 3,000 (the row as it stands)
+     - 48.0 %
+     -
+   * - 1 cycle
+     - 17,000 after 3,000
+     - 49.6 %
+     - 6,702
+   * - 20 cycles
+     - 3,000 after 2,000
+     - 45.4 %
+     - 3,006
+   * - 1 cycle
+     - 3,000 after 2,000
+     - 45.4 %
+     - 3,858
+
+A credit loop shorter by 38 cycles gives at most 1.6 points, about the spread between seeds, and
+the target is 7 points away, so the first candidate is allocation, not the credit loop. One seed
+is weak evidence, and the other seeds and the double-size buffer still had to confirm it. The
+network bench has since shown that the routers and links alone carry more than the target,
+which points away from both.
+
+Fourth attempt
+~~~~~~~~~~~~~~
+
+Every mechanism of the plan was built and measured on ``torus_432_load_short`` at seeds 12, 112
+and 212 against ``b054d32`` at the same seeds (47.6, 47.0 and 47.0 %, mean 47.2 %), with its
+router, allocator, input buffer, top and proof checks passing. None moved the mean by more than
+the spread between seeds, so no RTL of these lands. The baseline at seeds 112 and 212 is 2.1 and
+1.3 points below its figures on ``e6c1a5d``. The registered switch bid is the main router change
+since, and its own effect on the torus was not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - seed 12
+     - seed 112
+     - seed 212
+     - mean
+     - what moved
+   * - VC choice by next hop: of two adaptive VCs with a credit, the one whose last packet takes the same turn at the next router
+     - 47.7 %
+     - 47.3 %
+     - 47.4 %
+     - 47.5 %
+     - adaptive credit waits at link inputs 0.226 to 0.169 per cycle, escape entries 10,241 to 8,579
+   * - deeper adaptive bids: the second packet of A0 or A1 bids whenever its head cannot
+     - 49.0 %
+     - 45.9 %
+     - 46.3 %
+     - 47.1 %
+     - link inputs without an output VC 9.5 to 11.5 % of cycles
+   * - both of the above
+     - 48.4 %
+     - 47.5 %
+     - 47.0 %
+     - 47.6 %
+     - over six seeds (12 to 512) 47.0 % against 46.9 %
+   * - send side in which a packet without a host-input credit lets later ones pass (8 cut packets, oldest that can go leaves, cut order kept per host port for ordered packets and per transfer for DATA)
+     - 47.8 %
+     - 47.6 %
+     - 46.8 %
+     - 47.4 %
+     - AXI read beats 80.3 to 80.7 %, the packets let through wait in the router's host inputs for dateline credits instead
+   * - the same with at most 4 of the 8 packets per host port
+     - 46.5 %
+     - 45.8 %
+     - 45.7 %
+     - 46.0 %
+     - AXI read beats 77.9 %
+
+The deeper bid passes ``ck_swalloc_bound.prove`` with one ordered and one adaptive VC per input
+(abc pdr, 34 to 41 minutes), so the failure at step 54 of the earlier version was in that
+version's extra rule. The harness ages heads after 3 cycles, so the proof sees the wider bids
+only briefly. Two what-if runs that change no landed design were made at the same seeds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - what-if
+     - seed 12
+     - seed 112
+     - seed 212
+     - mean
+   * - PHY at 1 cycle each way instead of 20 (``+latency=1``)
+     - 48.1 %
+     - 48.1 %
+     - 46.8 %
+     - 47.7 %
+   * - input buffers of 42 packet slots and 384 flits, same reservations
+     - 50.1 %
+     - 50.0 %
+     - 49.8 %
+     - 50.0 %
+
+Only the larger buffer moves the figure (+2.8 points), and it still leaves 5 points to the
+target. It needs a bank of 512 rows in ``ck_ibuf``, a per-VC bound of 31 packets in the link
+(whose 4-bit cumulative credit counters and proofs assume 10), and twice the input buffer
+macros. With it the AXI read beats rise from 80 to 87 % of cycles and the host outputs hold a
+flit not taken in 21 % of cycles instead of 17 %, so ejection becomes the next wait.
+
+The table below gives where the packet credits of a link input are (``+breakdown``, mean over
+nodes and over the window of ``torus_432_load_short``, seed 12, ``b054d32``), out of 21 per
+input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - on the wire
+     - in the buffer
+     - of which head without an output VC
+     - of which head waiting on a joined or held output
+     - on the way back
+     - idle upstream
+     - cycles from free to return
+     - from free to next use
+   * - X+
+     - 1.73
+     - 5.17
+     - 2.97
+     - 1.57
+     - 1.59
+     - 12.51
+     - 26.9
+     - 239
+   * - Y+
+     - 1.74
+     - 5.14
+     - 2.46
+     - 2.02
+     - 1.59
+     - 12.53
+     - 26.9
+     - 239
+   * - Z+
+     - 0.84
+     - 1.46
+     - 0.52
+     - 0.67
+     - 0.76
+     - 17.94
+     - 25.9
+     - 636
+
+The other inputs and seeds are within a few tenths. More than half of each link input's credits
+sit unused at its sender, while about three packets in the same buffer wait for a credit of the
+VC they need at the next hop, so the loss is in how the credits are split between VCs and in
+demand, not in credits in flight. With the 1-cycle PHY the wire and return shares fall to a
+third and the figure stays within the spread.
+
+Throughput under link errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``torus_432_errors_short`` cannot show the loss under errors. At one error in 100,000 words its
+error window sees 6 to 10 errors, each costing one replay on one link, which is far less than the
+change between two windows without errors. With windows of 6,000 and 8,000 cycles after 2,000
+cycles of warm-up the row reports a gain (8.5 % on this design), because the first window still
+falls in the warm-up. Windows of 8,000 cycles after 4,000 give a gain of 0.6 %, and windows of
+14,000 after 5,000 give a loss of 1.6 %, where the same run with no error injected gives a loss
+of 1.4 %. That run takes 50,000 cycles, about 10 minutes at 82 cycles per second, so the row
+keeps its windows and checks only that errors are replayed without loss, duplication or
+reordering.
+
+In ``make torus`` on this design the window with errors (85 words with injected errors, 2,322
+words replayed) accepted 47.2 % against 48.1 % in the window before it without errors, a loss of
+2.0 %. On the design before it the same run gave a gain of 1.0 %, so the drift between windows
+is of the same size as the cost of the errors.
+
+Hot spot
+~~~~~~~~
+
+Under a hot spot (``torus_432_hotspot_load``, a quarter of the messages to one node) every
+sender's command port is stalled in 99.8 % of cycles, because a command waits at the head of its
+queue until its connection's window has room, so traffic to the other nodes slows as well (0.216
+flits per cycle per node accepted).
+
+Power
+-----
+
+Idle power is 14.1 % of loaded power against the 10 % target (``make power`` on ``b054d32``,
+whose RTL lands). The figures below are from the run on ``78cd2ad``, the RTL before the
+registered switch bid of ``ck_swalloc``, which gave 14.2 % (38.18 mW at load, 5.41 mW idle). The
+same run on ``e6c1a5d`` gave the same figures to within 0.01 mW.
+
+99.9 % of flops are gated at idle and 89,714 of 89,720 registers carry simulated activity. Idle
+power is nearly all leakage. The 25 fake SRAM macros leak 3.22 mW whatever their state, 8.4 % of
+load power on their own, so the target cannot be met in OpenSTA's model with this number of
+macros. The standard cells alone take 2.19 mW at idle (5.7 % of load), and without the leakage
+of the 24 macros asleep over the whole idle window idle is 2.32 mW (6.1 %).
+
+The largest idle contributors are:
+
+- the 16 input buffer macros (2.06 mW)
+- the 6 replay macros (0.77 mW)
+- the 2 staging macros of ``ck_inject`` (0.26 mW)
+- the logic of the send side's credit counters (0.25 mW, of which 0.004 mW is leakage, so
+  OpenSTA finds it switching at idle, and why was not traced)
+- the input buffers' logic (0.24 mW, mostly leakage)
+
+We note the following about the figures and the model:
+
+- The load figure rose from 27.58 mW on ``a5e1f08`` to 38.18 mW because ``syn/power.tcl`` now
+  gives the whole clock network zero slew. Before, OpenSTA capped each clock pin's toggle rate at
+  one per slew, and an unbuffered clock gate output with a slew of several ns counted its flops
+  at a third of the clock rate or less. The sequential group at load is 16.92 mW, of which
+  ``ck_inject`` takes 6.76 mW and the link units 2.37 mW. The ratio fell from 23.5 % to 14.2 %
+  mostly for that reason, so the two figures should not be read as a design change.
+- The output units' clocks now read as gated at idle (100 % of their flops), where the run of
+  ``a5e1f08`` found them running at 23.8 %. Each clock gate output takes the rate of the
+  simulated gated clock, because OpenSTA's rate from the enable treats the enable's terms as
+  independent. At idle it differs from the simulation on three gates (the two host output units'
+  and the power event counter's), where OpenSTA would open the gate that the simulation keeps
+  closed. Two open host output gates of eight output units are likely the 23.8 % of the earlier
+  run. The 25 macro clock gates have no simulated gated clock of their own and keep OpenSTA's
+  rate, which only drives macro clock pins.
+- Six flops of ``ck_inject_msg`` without names in the netlist keep OpenSTA's default activity
+  (0.00 mW at idle). ``entry_mark`` is mapped by Yosys into two wide words, and the script maps
+  their bits back to entries on the assumption that consecutive entries share a word with the
+  lowest in the low bits. ``u_eject.u_msg.u_release.r1_kind_q`` is annotated since its FSM
+  encoding is kept.
+- The router event register of ``ck_csr`` (24 flops) still runs on the free clock, because the
+  router's events arrive too late in the cycle to form a gate enable.
+
+CI time and build options
+-------------------------
+
+``.ci/run`` runs on two cores in 62 minutes (3,747 s, 369 passed, 0 failed, on a clean clone of
+``8edb507`` with an empty HOME under ``taskset -c 0,1``, while layout, gate-level and torus runs
+held the other six cores). The work was builds 3,842 s, tests 1,399 s, lint, elab and proofs
+1,534 s and planted faults 705 s of held cores, and coverage 3 s. The same run on ``52d7097``,
+with the same options but without the three reduced-size rows, took 40 minutes (2,415 s) while
+the other cores were loaded more heavily, so the time on a shared machine varies by a half.
+``8edb507`` differs from the design that lands only in the torus bench's credit table and the
+gate-level test's file lists. Before these options a run on ``e17ea2c`` took 131 minutes.
+
+Before the build options above, the work of ``.ci/run`` was cut as below on ``e6c1a5d``. Each
+change was measured on the item it targets, in CPU seconds, because the shared machine ran
+several other jobs and its wall-clock times were three to four times the CPU times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - before
+     - after
+     - measured by
+   * - the 9-node torus rows run on the 32-node build, whose nodes beyond the torus of a row get no clock
+     - 983 s for the 9-node build
+     - no build, and the 9-node rows take about 40 % more CPU time (140 s against 101 s for three rows)
+     - ``torus_331_random``, ``torus_421_tornado_load`` and ``torus_resets`` on both builds, same output
+   * - loops of more than four turns stay loops in the torus bench's own model (since then in every bench)
+     - 68 MB of C++ in that model, its largest file over 1,240 CPU s at ``-O2`` (stopped unfinished)
+     - 44 MB, its largest file 782 CPU s, the whole build 1,705 CPU s with the node block from ccache
+     - the compile of the model with and without the flag
+   * - the router, eject and link benches carry the assertions of ``dv/formal``, and the assertion rows share their builds
+     - 450, 94 and 87 s for the three assertion builds
+     - no builds, the 31 router and assertion rows took 982 CPU s with the router's verilation, against 1,087 s on two cores before
+     - ``make test`` of every router, eject and link row, all passed
+   * - M01 to M07, M11, M12, M15 and M16 run an input buffer or allocator unit test instead of a router test, so each rebuilds a unit bench and not the router bench
+     - about 135 s a row (36 minutes for the 16 router rows), and 379 s for M13, which recompiled every router object
+     - 469 CPU s for the eleven rows together
+     - ``mutants.py find`` and ``run`` of each row, all killed
+
+The router bench's verilation alone takes 106 CPU seconds, so the five router rows left (M08,
+M09, M10, M13 and M14, which no unit test tried kills) cost most of the planted-fault time.
+
+A faster engine for ``ck_swalloc_bound.prove`` was not shown. On the loaded machine ``abc pdr
+-c`` passed in 1,600 CPU seconds, while the engine it has had used 1,566 CPU seconds without
+finishing when it was stopped, and ``scorr`` and ``dc2`` ahead of ``pdr`` showed no gain in 45
+minutes, so the engine was left as it is.
+
+The top bench was left as two builds. Its small-tracker variant differs in the configuration of
+every RTL unit, which is two thirds of the top bench's 144 MB of C++, so one build with both
+configurations would save about a third of a build. Its test process is one 21 MB function that
+gcc compiles in 118 CPU seconds at ``-O0``, and Verilator 5.052 cannot be told to keep the test
+tasks out of it from a configuration file. With the rows added since, a two-core run of
+``78cd2ad`` still had not ended after 140 minutes, and the build options above brought it under
+the limit.
+
+Benches and models
+------------------
+
+Reset in simulation
+~~~~~~~~~~~~~~~~~~~
+
+In simulation the reset synchronizer holds its output high until its input is first seen low,
+so that every flop of the block sees the asserting edge. Verilator fires no asynchronous reset
+for a reset that is low from time zero, so where the synchronizer's last stage started at zero a
+flop on a closed clock gate kept its random initial value. The register block and the power
+manager no longer open their clock gates during reset for that reason. A testbench must hold
+``rst_n`` low over at least one clock edge. ``csr_first_cycle`` reads every register in the
+first cycle after a reset, and ``top_first_cycle_regs`` does so at the top level on six initial
+states (the rows ``_s71`` to ``_s75`` with it).
+
+Loops in the benches
+~~~~~~~~~~~~~~~~~~~~
+
+The benches are verilated with ``--unroll-count 4`` and built at ``-O1``, with each test's long
+sequence process at ``-O0``. Verilator 5.052 keeps only the last turn's write of a loop that is
+not unrolled, in an initial block or in a task or always block that waits, when the loop assigns
+parts of one packed variable with ``<=``. With these options that fault broke
+``csr_first_cycle`` and ``pwr_unit_random``, whose stimulus tasks now build each value in a
+local variable and assign it whole. We found no other such loop in the benches, by reading their
+syntax trees and by searching the generated C++ for a delayed write inside a loop, but no check
+in CI looks for one, so a new bench loop of that form would drive wrong stimulus.
+
+Internal names
+~~~~~~~~~~~~~~
+
+The cover points, the torus stall probes and ``top_power_gates`` read internal signal and
+instance names, so a renamed signal breaks those testbench builds. The torus benches are not
+built with coverage.
+
+Two-node rows for the link, power and host gaps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two-node rows for the link, power and host gaps ran in the ``.ci/run`` of this design. They
+cover wake errors, partner reset with lost words and packets, ``partner_fresh``, idle entry with
+a credit return outstanding, the longest wake delay, quiet and lightly loaded links, the
+``nack_sent`` interrupt, a clearing write at the edge of an event, 1 MiB messages, connection
+resets with traffic and queued commands, reserved command bits, reset pulses of 1 and 2 cycles
+and receive timeouts at the edge.
+
+- ``top_link_partner_fresh`` failed because in a bring-up where both ends are fresh each end acted
+  on the other's fresh TRAIN words and showed ``partner_fresh`` until the partner's first word after
+  training arrived, a PHY trip after the partner came up. The bit is now set only on an end that has
+  been up since its own reset (see Partner reset in the cusk-ICN interface specification), and the
+  row passes.
+- ``top_link_quiet`` and ``top_link_light_load`` measured 271 cycles of longest silence and 1.05
+  control words per single-packet message each way on ``c2c0ccf``, before the early credit rule.
+- Two connection-reset rows that were known failures pass since the fixes that followed that
+  run. ``top_sconn_reset_queued`` failed in the design, because the sender threw away the old
+  generation's ACKs without counting them as ``drop_pkt``. ``top_rconn_reset_eager`` failed in
+  the bench, because the reference model asked for an answer to each closed message, which gets
+  none, and the test's reset did not fall where old messages were both complete and still
+  arriving.
+
+Formal proofs
+-------------
+
+The link proof holds the CRC data term at zero and leaves 64 data bits free, and keeps the link up
+(no training, low power or partner reset). The eject proof has 4 tracker entries, 2 receive
+connections and one-flit eager messages on H0. The input buffer proofs use 13 slots and check order
+on one symbolic VC. The switch allocator proof has four requesting inputs with two VCs each.
+
+The starvation bound proof drives ``ck_swalloc`` with heads that keep their output until granted,
+outputs that are always enabled and tails read without gaps, and models the VC allocator's rule that
+a head becomes old after a threshold (3 here, 511 in the design). The specification's derivation of
+the bound gives 31 cycles at this size and 2,221 at full size. A cover task reaches a wait of 13
+cycles, and a bound of 14 was also proved by hand with the same engine on the design before the
+registered switch bid (not rerun), so the derivation is conservative. With the registered bid the
+proof of 31 cycles took 37 minutes. The full-size bound is checked in simulation only, by
+``a_sva_starvation_bound`` in the router benches (``sva_router_throughput``,
+``sva_router_latency``).
+
+We note the gaps of the proofs:
+
+- The starvation bound is proved only at a small size, with heads on fixed outputs, outputs always
+  enabled and tails read without gaps. At full size it rests on the specification's derivation and
+  on the router benches' assertion. A variant with tails read late did not finish in 40 minutes, and
+  the VC allocator's age rule is modelled in that harness, not proved against ``ck_vcalloc``.
+- The input buffer proofs are bounded at 8 and 9 steps, because the ninth step of the slot proof
+  did not finish in several minutes.
+- Link recovery after an ACK timeout, a repeated NAK or a keepalive is not covered, because those
+  timers run 128 to 256 cycles.
+
+Planted faults
+--------------
+
+Every row of the planted-fault table (``dv/mutants/mutants.tsv``, deliberate faults applied to
+copies) is killed except M21, which is proved equivalent, so no row is waived.
+
+- M06 (a constant in ``ck_route``) is killed by ``ibuf_unit_seed1``, whose bench checks the
+  escape entry bit of every bid, and has no effect at the ports of a router. That is proved with
+  ``ck_vcalloc``, its only reader, for every bid and arriving header
+  (``dv/mutants/esc_enter.sby``), and that ``ck_ibuf`` stores routes unchanged is read from the
+  RTL, not proved.
+- M21 (a reset value in the link receiver) is proved equivalent by k-induction on the receiver
+  (``make formal``, run by ``.ci/run``). The step from the receiver to ``ck_link`` is argued from
+  its readers, not proved.
+- M27 is killed only through the design's own assertion in the eject unit bench that a
+  connection reset is applied only on request, because no difference reaches the ports of
+  ``ck_icn``.
