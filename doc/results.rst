@@ -247,8 +247,8 @@ We measured the following at the host ends:
   any queued packet that has a credit, and its ordered packets go to random destinations, where
   an eager message here sends up to 16 packets in a row to one destination on D0. A send side on
   which a packet without a credit does not block the others was the next step to measure (a
-  similar change gave 46.9 % before the network bench existed). It was measured in the fourth
-  attempt below.
+  similar change gave 46.9 % before the network bench existed). The fourth attempt measured such
+  a send side (see Fourth attempt).
 
 Early credits
 ~~~~~~~~~~~~~
@@ -565,6 +565,11 @@ We note the following about the figures and the model:
 CI time and build options
 -------------------------
 
+The benches are built with the options described under Tests and planted faults in Implementation
+and test flow. Every bench is verilated with ``--unroll-count 4``. The torus bench is built at
+``-O2`` with one Verilator thread, the other benches at ``-O1``, and each test's long sequence
+process at ``-O0``.
+
 ``.ci/run`` runs on two cores in 62 minutes (3,747 s, 369 passed, 0 failed, on a clean clone of
 ``8edb507`` with an empty HOME under ``taskset -c 0,1``, while layout, gate-level and torus runs
 held the other six cores). The work was builds 3,842 s, tests 1,399 s, lint, elab and proofs
@@ -574,7 +579,7 @@ the other cores were loaded more heavily, so the time on a shared machine varies
 ``8edb507`` differs from the design that lands only in the torus bench's credit table and the
 gate-level test's file lists. Before these options a run on ``e17ea2c`` took 131 minutes.
 
-Before the build options above, the work of ``.ci/run`` was cut as below on ``e6c1a5d``. Each
+Before these build options, the work of ``.ci/run`` was cut as below on ``e6c1a5d``. Each
 change was measured on the item it targets, in CPU seconds, because the shared machine ran
 several other jobs and its wall-clock times were three to four times the CPU times.
 
@@ -615,7 +620,7 @@ every RTL unit, which is two thirds of the top bench's 144 MB of C++, so one bui
 configurations would save about a third of a build. Its test process is one 21 MB function that
 gcc compiles in 118 CPU seconds at ``-O0``, and Verilator 5.052 cannot be told to keep the test
 tasks out of it from a configuration file. With the rows added since, a two-core run of
-``78cd2ad`` still had not ended after 140 minutes, and the build options above brought it under
+``78cd2ad`` still had not ended after 140 minutes, and these build options brought it under
 the limit.
 
 Benches and models
