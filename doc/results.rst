@@ -679,7 +679,10 @@ and receive timeouts at the edge.
   generation's ACKs without counting them as ``drop_pkt``. ``top_rconn_reset_eager`` failed in
   the bench, because the reference model asked for an answer to each closed message, which gets
   none, and the test's reset did not fall where old messages were both complete and still
-  arriving.
+  arriving. The AXI read port registers shifted the traffic's timing so that at seed 75 every old
+  message had been read before node 0's memory stopped, and no message was left to close. The test
+  now offers one more 2,048-byte message after the memory stops, so a closed message no longer
+  depends on the sizes drawn.
 
 Formal proofs
 -------------

@@ -66,7 +66,7 @@ active-low reset.
   sequence numbers; eager messages on the ordered class; rendezvous above `EAGER_MAX` in adaptive
   mode (RTS on the ordered class, CTS on the adaptive response class, DATA on the adaptive VCs
   alternating between H0 and H1, many transfers interleaved packet by packet); AXI4 8-beat reads
-  split at 4 KB; poisoned flits for read errors. At the receiver a 256-entry tracker with
+  split at 4 KB, with the AR request sent from a register and every R beat registered before it is staged; poisoned flits for read errors. At the receiver a 256-entry tracker with
   per-connection lists, DATA placed at base plus offset in any order, AXI4 writes with WSTRB,
   completions and ACKs released in sequence per connection, NACK on a full tracker, response
   space reserved for every request credit so that responses always sink, sequence-gap detection
@@ -123,7 +123,7 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | figure | target | measured | measured by |
 |---|---|---|---|
 | header through the router at zero load | at most 4 cycles | 4 cycles | `router_latency` |
-| command to first flit on a torus link, memory at minimum latency | at most 14 cycles | 11 cycles (1-byte command, 10 for 256 bytes; 10 before the registered switch bid) | `top_latency` |
+| command to first flit on a torus link, memory at minimum latency | at most 14 cycles | 13 cycles (1-byte command, 12 for 256 bytes; 11 and 10 before the AXI read port registers) | `top_latency` |
 | single router, uniform random maximum packets, lowest output | 85 % on every run | 87.8 % to 90.8 % over eight seeds, 20,000-cycle window (88.0 % to 91.1 % before the registered switch bid) | `router_throughput`, `router_throughput_2` to `_8` |
 | AXI read data channel busy, injection at full load | 95 % | 100 % eager, 100 % with rendezvous | `inject_unit_throughput`, `inject_unit_rdv_throughput` |
 | AXI write channel busy, both host outputs loaded | 95 % | 100 % (5,120 beats in 5,120 cycles) | `eject_unit_throughput` |
