@@ -290,10 +290,12 @@ module ck_link_tx
         if (accept) next_seq <= next_seq + 1'b1;
         acked <= acked_next;
 
+        // A NAK acted on in the cycle of entry starts a replay that is dropped at once, or it
+        // would stay due through the whole low-power period.
         if (start_replay) begin
-          replaying      <= 1'b1;
+          replaying      <= !enter_low;
           replay_ptr     <= start_seq;
-          marker_pending <= 1'b1;
+          marker_pending <= !enter_low;
           marker_seq     <= start_seq;
         end else if (enter_low) begin
           // A REPLAY not sent before entry answers a NAK of a control word and has nothing to
