@@ -626,6 +626,37 @@ the limit.
 Benches and models
 ------------------
 
+Seed sweep
+~~~~~~~~~~
+
+We ran the randomized rows of the link, link unit, router, allocator, input buffer, power
+manager, interface unit and two-node benches with new seeds, 13,305 runs in all, on the CI
+binaries of ``35d69db``. Each row took the seeds from 100001 upward without gaps, from 24 runs
+for the longest two-node rows to 1,110 for ``link_unit_lp_errors``, with the same number for
+``+seed`` and ``+verilator+seed``. Five random configurations of the 4 x 4 x 2 torus that are
+not list rows ran 167 times. The 9-node torus rows, the ``sva_`` rows and the short 4 x 4 x 2
+load rows were not swept, because their binaries had not been built. No run lost, duplicated
+or reordered data, and none hung. The 61 failures, each repeated once, had three causes:
+
+- 33 runs of ``link_lp_crc_credit``, ``link_unit_lp_errors`` and ``link_lp_random_1`` failed
+  the link's assertion that nothing is owed in low power. When both sides asked for low power
+  at once and a corrupted word drew a NAK one word behind the LP_ACK, the transmitter acted on
+  the NAK in the cycle it entered low power, and the replay it started stayed due through the
+  whole low-power period. Entry now drops such a replay, as the specification's entry
+  handshake drops a REPLAY still unsent at entry. The seeds 100012 and 100387 of
+  ``link_unit_lp_errors``, 100119 of ``link_lp_crc_credit`` and 100362 of
+  ``link_lp_random_1`` are rows of their own. Seeds 100000 to 100499 of ``lp_errors``,
+  ``lp_both``, ``lp_crc_credit`` and ``lp_nak_cross`` pass with the fix (2,000 runs).
+- 19 of 186 runs of ``link_wake_replay`` never placed the test's first bit error, because the
+  last packet before idle had no payload word left to corrupt when the search started, and the
+  search does not fail by itself. Every packet was delivered.
+- 9 runs of two-node link rows with errors found no command to check after a recovery or a
+  replay, because the check needs an empty command port at that moment. Every message finished
+  with no model error.
+
+Seed reproduction needs the CI build: seed 100119 passed in a build with tracing and without
+coverage.
+
 Reset in simulation
 ~~~~~~~~~~~~~~~~~~~
 

@@ -331,3 +331,10 @@ A section named below is one of Measurements and investigations unless another d
   pass since their fixes (see Two-node rows for the link, power and host gaps).
 - The assertions of `ck_xbar` and `ck_inject_cmdq` sit in generate blocks in the middle of the
   module rather than at its end.
+- Known failures (xfail): `link_wake_replay_s100004` never places its first bit error, because its
+  search for the last payload word before idle finds none at that seed and does not fail by itself.
+- Known failures (xfail): `top_link_sync_loss_s51_s100001`, `top_link_sync_loss_s52_s100015`,
+  `top_link_latency_max_s45_s100047` and `top_link_errors_2000_rdv_s43_s100049` check no command
+  after a recovery or replay, because the check needs an empty command port then (see Seed sweep).
+- The link proofs hold `enter_low` at zero, so the replay dropped at low-power entry is checked only
+  in simulation, by the rows of the seeds that found it (see Seed sweep).
