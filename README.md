@@ -181,11 +181,11 @@ Layout in the implementation and test flow notes, which also give each run's com
 | `ck_obuf` | 9,905 | 1,315 | 46 % | +386 / +1,082 | +11 / +2.9 | routed, no DRC violation, report passes (earlier design) |
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
 | `ck_link` | 17,500 | 3,983 | 28 % | +831 / +1,069 | +44.0 / +9.3 | routed, no DRC violation, report passes (`04f4d6a`, whose `ck_link` lands, `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25`) |
-| `ck_ibuf` | 20,884 | 7,975 | 37 % | +68 / +699 | +40 / +3.9 | routed, no DRC violation, report passes (`e4ae9ea`, an earlier `ck_ibuf` whose macros took the unit's gated clock, `CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 4,344 hold buffers) |
+| `ck_ibuf` | 20,077 | 7,908 | 37 % | +89.9 / +718.0 | +27.5 / +5.1 | routed, no DRC violation, report passes (`e681407`, whose `ck_ibuf` lands, `CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 3,389 hold buffers) |
 | `ck_swalloc` | 28,677 after synthesis | | | -21.4 / +675.4 | +17.2 / +2.5 | routed, fails setup at WC (`b054d32`, whose RTL lands; second attempt, listed in Known issues) |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
 | `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left (two attempts, listed in Known issues) |
-| `ck_eject_reduced` (4 receive connections, 64 tracker entries) | 43,960 | 7,142 | 44 % | +622 / +990 | +40.8 / -10.5 | routed, no DRC violation, fails hold at BC (`b054d32`, first attempt) |
+| `ck_eject_reduced` (4 receive connections, 64 tracker entries) | 50,686 | 7,633 | 47 % | +620.7 / +976.6 | +40.3 / +6.3 | routed, no DRC violation, report passes (`b054d32`, whose `ck_eject` lands; second attempt, `HOLD_MARGIN_GRT=25`) |
 | `ck_inject_reduced` | 37,645 after synthesis | | | | | not run |
 
 `make gate-test` runs the two-node top-level test `single` (8 KB each way) once per unit, with
@@ -333,8 +333,10 @@ A section named below is one of Measurements and investigations unless another d
   module rather than at its end.
 - Known failures (xfail): `link_wake_replay_s100004` never places its first bit error, because its
   search for the last payload word before idle finds none at that seed and does not fail by itself.
-- Known failures (xfail): `top_link_sync_loss_s51_s100001`, `top_link_sync_loss_s52_s100015`,
-  `top_link_latency_max_s45_s100047` and `top_link_errors_2000_rdv_s43_s100049` check no command
-  after a recovery or replay, because the check needs an empty command port then (see Seed sweep).
+- The two-node link rows with errors can end with no command checked after a recovery or replay, and
+  then fail, because that check needs an empty command port at the moment. Nine seeds did so on
+  `35d69db` (see Seed sweep). With the AXI read port registers the timing moved and those four rows
+  (`top_link_sync_loss_s51_s100001`, `_s52_s100015`, `top_link_latency_max_s45_s100047`,
+  `top_link_errors_2000_rdv_s43_s100049`) pass, so they are ordinary rows.
 - The link proofs hold `enter_low` at zero, so the replay dropped at low-power entry is checked only
   in simulation, by the rows of the seeds that found it (see Seed sweep).
