@@ -176,17 +176,15 @@ unit        cells   area um2  util    setup WC  hold WC  setup BC  hold BC  rout
 ck_pwr       1,769     219     44 %      459      7.5       922      2.6    routed, 0 DRC      pass
 ck_obuf      9,905   1,314.9  45.5 %     386.4     11.3    1081.7      2.9  routed, 0 DRC      pass
 ck_xbar     16,272   1,735.9  13.9 %     446.9    182.6     873.4    112.3  routed, 0 DRC      pass
-ck_ibuf     20,884   7,975.2  37.2 %      67.7     39.6     698.8      3.9  routed, 0 DRC      pass
-ck_link     17,500   3,982.6  28.0 %     830.6     44.0    1068.8      9.3  routed, 0 DRC      pass
+ck_ibuf     20,077   7,908.4  36.9 %      89.9     27.5     718.0      5.1  routed, 0 DRC      pass
+ck_link     17,492   3,981.0  28.0 %     765.5     43.4    1034.9      0.8  routed, 0 DRC      pass
 ck_swalloc  28,677                       -21.4     17.2     675.4      2.5  routed             fail
 ==========  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
 The ``ck_pwr`` figures are given to the precision that was kept of that run, and the
-``ck_swalloc`` row gives its cells after synthesis. The RTL of ``ck_pwr``, ``ck_obuf``, ``ck_xbar``, ``ck_link`` and
-``ck_swalloc``, with every module and package part they use, is that of ``b054d32``, which
-lands. ``ck_ibuf`` was laid out on ``e4ae9ea``, before its macros took their clock through one
-gate from the free clock (``b75dd2b``), and has not been laid out since. The commands, the design
-each run was on and the run times were:
+``ck_swalloc`` row gives its cells after synthesis. The RTL of every unit in the table, with
+every module and package part it uses, is that of the design that lands. The commands, the
+design each run was on and the run times were:
 
 ==========  ===================================================================  ===========  =============
 unit        command                                                              design       run time
@@ -194,9 +192,9 @@ unit        command                                                             
 ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                 ``c5dd21a``  23 min
 ck_obuf     ``make pnr UNIT=ck_obuf NUM_CORES=2``                                earlier      68 min
 ck_xbar     ``make pnr UNIT=ck_xbar NUM_CORES=2 CORE_UTIL=12``                   ``58b7a99``
-ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=2 CORE_UTIL=35``                   ``e4ae9ea``  184 min
-            ``HOLD_MARGIN_GRT=25 CTS_SNAPSHOTS=1``
-ck_link     ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``   ``04f4d6a``  90 min
+ck_ibuf     ``make pnr UNIT=ck_ibuf NUM_CORES=4 CORE_UTIL=35``                   ``e681407``  41 min
+            ``HOLD_MARGIN_GRT=25``
+ck_link     ``make pnr UNIT=ck_link NUM_CORES=3 CORE_UTIL=25 PLACE_DENS=0.45``   ``097d4ee``  33 min
             ``HOLD_MARGIN_GRT=25``
 ck_swalloc  ``make pnr UNIT=ck_swalloc NUM_CORES=2``                             ``b054d32``
 ==========  ===================================================================  ===========  =============
@@ -211,6 +209,8 @@ run           cells   area um2  util    setup WC  hold WC  setup BC  hold BC  ro
 ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  routed, 0 DRC      pass       before ``6fd34c9``
 ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass       before ``74e0704``
 ck_link (x1)  15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass       ``5e7785a``, 65 min
+ck_link       17,500   3,982.6  28.0 %     830.6     44.0    1068.8      9.3  routed, 0 DRC      pass       ``04f4d6a``, 90 min
+ck_ibuf       20,884   7,975.2  37.2 %      67.7     39.6     698.8      3.9  routed, 0 DRC      pass       ``e4ae9ea``, 184 min
 ck_swalloc    27,185   3,263.0  44.0 %       0.8                                global route       stopped    intermediate, 51 min
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========  =====================
 
@@ -272,6 +272,13 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   - The unit has 4,344 hold buffers, 21 % of its cells, and its cell area is 2.3 % above that
     of the run of ``af3cdad``. The margin of 25 ps was chosen for this run, not derived, and
     with 3.9 ps left at BC a margin of 20 ps would probably not have been enough.
+- The run of ``e681407``, whose ``ck_ibuf`` lands, takes each macro's clock through one gate
+  from the free clock and passes every check with the settings of the run of ``e4ae9ea``. The
+  repair after clock tree synthesis added 1,416 hold buffers and the one after global routing
+  1,973, so 3,389 of its 20,077 cells are hold buffers, against 4,344 before. Detailed routing
+  took 26 minutes and five iterations (5,252 violations after the first, then 641, 516, 19 and
+  none), with a peak of 9.3 GB. The worst hold endpoint at BC is again a write-data pin of a
+  macro (+5.1 ps).
 - ``ck_link`` (one 64 x 256 macro) had failed global routing on an earlier design, with 531
   overflows at 19 % average use at the default ``CORE_UTIL`` of 40 and placement density 0.55.
   Its 1,280 pins need only about 125 um of core perimeter, so the pins were not the limit and the
@@ -310,6 +317,13 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
     (``wd_in`` from +9.3 ps, and ``addr_in[3]`` at +13.0 ps). At WC the worst is +44.0 ps on a
     flop, and the macro pins have +54.4 ps.
   - The unit has 2,296 more cells than the ``x1`` run, most of them hold buffers.
+- The run of ``097d4ee``, whose ``ck_link`` lands (a replay started by a NAK in the cycle of
+  low-power entry is dropped at once), passes every check with the settings of the run of
+  ``04f4d6a`` on three cores. The repairs added 1,149 hold buffers after clock tree synthesis and
+  2,526 after global routing. Detailed routing took 22 minutes and seven iterations (2,954
+  violations after the first, then 447, 281, 7, 4, 4 and none), with a peak of 7.9 GB. The
+  worst hold endpoint at BC is the replay macro (+0.8 ps), so this unit keeps the least hold
+  margin of the units laid out.
 - ``ck_swalloc`` picks each input's bid a cycle ahead and registers it, so in the cycle of the
   grant a request passes only the output's age arbiter, and the test of whether a pick's request
   still stands joins the grant after the arbiter. Only a header that reaches an idle input alone
@@ -451,7 +465,7 @@ top                 cells   area um2  util    setup WC  hold WC  setup BC  hold 
 ==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
 ck_vcalloc_reduced  10,615   1,110.2  42.0 %     701.5     17.2    1038.4      2.4  routed, 0 DRC       pass
 ck_csr_reduced      33,516   4,207.9  45.4 %     625.4     26.7    1007.4      5.0  global route only   not ended
-ck_eject_reduced    43,960   7,142.1  43.8 %     622.4     40.8     990.4    -10.5  routed, 0 DRC       fail
+ck_eject_reduced    50,686   7,632.5  46.8 %     620.7     40.3     976.6      6.3  routed, 0 DRC       pass
 ==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
 
 The commands and run times, from the start of synthesis to the end of the report, were:
@@ -461,7 +475,9 @@ top                 command                                                     
 ==================  =====================================================================  ===============
 ck_vcalloc_reduced  ``make pnr UNIT=ck_vcalloc_reduced NUM_CORES=2 SYNTH_HIERARCHICAL=0``  62 min
 ck_csr_reduced      ``make pnr UNIT=ck_csr_reduced NUM_CORES=2``                           75 min, stopped
-ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=2``                         239 min
+ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=4 HOLD_MARGIN_GRT=25``      59 min from
+                                                                                           the first run's
+                                                                                           clock tree
 ==================  =====================================================================  ===============
 
 - ``ck_vcalloc_reduced`` passes every check of ``syn/pnr_report.tcl``. The flow added 44 hold
@@ -494,8 +510,15 @@ ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=2``              
   peak of 13.0 GB. Pin access took 17 minutes before global routing and again before detailed
   routing. The run time counts both attempts. The failing endpoint is the tracker macro's
   ``wd_in[59]``, fed from ``h0_hdr_q[125]``, so a register to macro path lost about 16 ps of
-  hold between global and detailed routing. A run with ``HOLD_MARGIN_GRT=25``, as for
-  ``ck_ibuf`` and ``ck_link``, was not made.
+  hold between global and detailed routing. That first run (43,960 cells, 7,142.1 um2, 43.8 %,
+  setup +622.4 and +990.4 ps, hold +40.8 and -10.5 ps at WC and BC) took 239 minutes.
+- The second run of ``ck_eject_reduced`` started from the first run's clock tree database
+  (``b054d32``, whose ``ck_eject`` lands) with ``HOLD_MARGIN_GRT=25``, as for ``ck_ibuf`` and
+  ``ck_link``, and passes every check. The repair after global routing found 5,540 endpoints
+  below 25 ps and added 6,735 buffers in 9.4 minutes. Global routing ended without overflow at
+  13.6 % average use. Detailed routing took 40 minutes and five iterations (9,141 violations
+  after the first, then 892, 384, 9 and none), with a peak of 14.4 GB. The worst hold endpoint
+  at BC is the tracker macro (+6.3 ps).
 - ``ck_inject_reduced`` was not laid out, because a layout of this size needs a machine of its
   own for three to four hours.
 
