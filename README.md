@@ -180,7 +180,7 @@ Layout in the implementation and test flow notes, which also give each run's com
 | `ck_pwr` | 1,769 | 219 | 44 % | +459 / +922 | +7.5 / +2.6 | routed, no DRC violation, report passes (`c5dd21a`, whose `ck_pwr` lands) |
 | `ck_obuf` | 9,905 | 1,315 | 46 % | +386 / +1,082 | +11 / +2.9 | routed, no DRC violation, report passes (earlier design) |
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
-| `ck_link` | 17,500 | 3,983 | 28 % | +831 / +1,069 | +44.0 / +9.3 | routed, no DRC violation, report passes (`04f4d6a`, whose `ck_link` lands, `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25`) |
+| `ck_link` | 17,492 | 3,981 | 28 % | +765.5 / +1,034.9 | +43.4 / +0.8 | routed, no DRC violation, report passes (`097d4ee`, whose `ck_link` lands, `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25`) |
 | `ck_ibuf` | 20,077 | 7,908 | 37 % | +89.9 / +718.0 | +27.5 / +5.1 | routed, no DRC violation, report passes (`e681407`, whose `ck_ibuf` lands, `CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 3,389 hold buffers) |
 | `ck_swalloc` | 28,677 after synthesis | | | -21.4 / +675.4 | +17.2 / +2.5 | routed, fails setup at WC (`b054d32`, whose RTL lands; second attempt, listed in Known issues) |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
@@ -255,13 +255,8 @@ A section named below is one of Measurements and investigations unless another d
     on each side of its `req` to `grant` paths and launches `req` 232 ps after the edge.
   - `ck_csr_reduced` did not end detailed routing in two attempts (`0cd5ef3`, `04f4d6a`), and its
     best figures are those of global routing (setup +497.2 ps and hold +5.1 ps at WC, no overflow).
-  - `ck_eject_reduced` routes on `b054d32` but fails hold at the fast corner by 10.5 ps at its first
-    attempt, on the tracker macro's write data, and its next run is the one with
-    `HOLD_MARGIN_GRT=25`.
   - `ck_inject_reduced` (37,645 cells after synthesis) was never laid out, because each layout of
     this size needs a machine of its own for three to four hours.
-  - `ck_ibuf` was laid out on `e4ae9ea`, before its macros took their clock through one gate from
-    the free clock, so its layout is not that of the design that lands.
   - `ck_vcalloc_reduced` keeps one input port's logic of eight against the full output state, so the
     fanout on its inputs is lower than in the unit.
 - `make gate-test` has not run the `ck_inject` netlist, because its build did not fit in the memory
