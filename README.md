@@ -140,7 +140,7 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 66.1, 67.1 and 66.4 % of bisection capacity at full offered load, 55.0 % at all three seeds with 55 % offered; no loss, duplication, reordering or illegal route (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.677, transpose 0.659 (24 nodes send), complement 0.532, nearest neighbour 0.954, hot spot 0.220; no loss, duplication or deadlock (on `b054d32`, whose RTL lands) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | -0.1 % (no loss): 47.6 % without and 47.6 % with errors (100,000-cycle windows, same seed, 88 words with injected errors, 2,318 words replayed, on `b054d32`); 2.0 % on an earlier design, within the drift between windows | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +352.3 ps (706,629 cells, 151,379 um2) on `b054d32`, whose RTL lands | `make synth` |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +491.0 ps (705,506 cells, 151,318 um2) on `097d4ee`, whose RTL lands; +352.3 ps on `b054d32`, before the AXI read port registers | `make synth` |
 | idle power over power under load | at most 10 % | 14.1 % on `b054d32`, whose RTL lands (14.2 % on `78cd2ad`, 38.18 mW load, 5.41 mW idle) | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.32 mW), same run | `make power` |
@@ -150,25 +150,25 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | `.ci/run` on a clean clone with an empty HOME, eight cores | none set | 22 minutes (1,307 s), 369 passed, 0 failed, on `35d69db`, beside a layout and the end of a gate-level build | `.ci/run` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
-Cells and area per unit, from `make synth` of `b054d32`, whose RTL lands. The worst setup path of
-the block starts in `ck_csr` and ends at an AXI output through `ck_inject` (+352.3 ps). The
-slack of a unit is that of the worst setup path ending in it.
+Cells and area per unit, from `make synth` of `097d4ee`, whose RTL lands. The worst setup path of
+the block runs inside `ck_inject`, from its command queue to a message FIFO of its fetch stage
+(+491.0 ps). The slack of a unit is that of the worst setup path ending in it.
 
 | unit | cells | area (um2) | worst slack (ps) |
 |---|---|---|---|
-| `ck_inject` | 159,656 | 24,008 | +490 |
-| `ck_ibuf` (8) | 122,443 | 59,530 | +893 |
+| `ck_inject` | 160,779 | 24,184 | +491 |
+| `ck_ibuf` (8) | 121,862 | 59,486 | +931 |
 | `ck_eject` | 110,286 | 17,456 | +985 |
-| `ck_vcalloc` | 77,978 | 8,264 | +525 |
-| `ck_link` (6) | 74,326 | 21,133 | +1,536 |
-| `ck_obuf` (8) | 62,283 | 8,919 | +672 |
-| `ck_csr` | 49,726 | 6,535 | +1,079 |
-| `ck_swalloc` | 29,401 | 3,184 | +510 |
-| `ck_xbar` | 13,389 | 1,507 | +1,222 (path through it) |
-| `ck_router` wiring and clock gates | 4,119 | 505 | +377 |
-| `ck_pwr` | 1,496 | 201 | +1,683 |
-| `ck_icn` wiring, reset synchronizer | 1,526 | 137 | +352 |
-| total | 706,629 | 151,379 | +352 |
+| `ck_vcalloc` | 78,166 | 8,325 | +556 |
+| `ck_link` (6) | 74,151 | 21,102 | +1,559 |
+| `ck_obuf` (8) | 62,283 | 8,919 | +656 |
+| `ck_csr` | 49,726 | 6,535 | +1,146 |
+| `ck_swalloc` | 27,723 | 2,961 | +519 |
+| `ck_xbar` | 13,389 | 1,507 | +1,218 (path through it) |
+| `ck_router` wiring and clock gates | 4,119 | 505 | +554 |
+| `ck_pwr` | 1,496 | 201 | +1,679 |
+| `ck_icn` wiring, reset synchronizer | 1,526 | 137 | +1,057 |
+| total | 705,506 | 151,318 | +491 |
 
 Units laid out by `make pnr UNIT=name` (ASAP7, corners WC and BC, 2,777 ps), at full size or,
 past 40,000 cells, through the reduced-size tops of `syn/pnr_reduced.sv`. Inputs that come from
