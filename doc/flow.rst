@@ -59,8 +59,8 @@ Layout
 
 ``make pnr UNIT=name`` takes one unit of ``ck_icn`` at its full size through the stock OpenROAD
 flow on ASAP7, from synthesis to the routed and extracted layout, under
-``build/pnr/results/asap7/name``. The whole block has 706,629 cells after ``make synth`` of
-``b054d32``, far past the 40,000 up to which a block is laid out whole, so it is laid out unit by unit. Every run uses
+``build/pnr/results/asap7/name``. The whole block has 705,506 cells after ``make synth`` of
+``097d4ee``, far past the 40,000 up to which a block is laid out whole, so it is laid out unit by unit. Every run uses
 the same ``syn/pnr.mk`` and the same ``syn/constraints.sdc`` as ``make synth``, with only the top
 module changed. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
 timed in every step after placement. SRAM macros are placed with a 2 um halo. A run takes two
@@ -350,7 +350,7 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   simulation).
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
-The whole block after synthesis (``make synth`` of ``b054d32``, whose RTL lands) has the
+The whole block after synthesis (``make synth`` of ``097d4ee``, whose RTL lands) has the
 following cells per unit, with macros counted as cells and included in the area. The slack is
 that of the worst setup path ending in the unit at WC, and for ``ck_xbar``, which has no
 registers, of the worst path through it.
@@ -358,22 +358,25 @@ registers, of the worst path through it.
 ==========  =========  =======  ==========  ==========
 unit        instances  cells    area um2    slack ps
 ==========  =========  =======  ==========  ==========
-ck_inject           1  159,656    24,007.6       490.2
-ck_ibuf             8  122,443    59,529.9       893.2
+ck_inject           1  160,779    24,183.8       491.0
+ck_ibuf             8  121,862    59,485.6       930.8
 ck_eject            1  110,286    17,456.2       984.8
-ck_vcalloc          1   77,978     8,263.9       524.9
-ck_link             6   74,326    21,133.3     1,535.9
-ck_obuf             8   62,283     8,918.8       671.8
-ck_csr              1   49,726     6,535.0     1,078.9
-ck_swalloc          1   29,401     3,184.1       510.0
-ck_xbar             1   13,389     1,506.8     1,221.5
-others                   7,141       843.6       352.3
-total                  706,629   151,379.3       352.3
+ck_vcalloc          1   78,166     8,325.0       555.6
+ck_link             6   74,151    21,101.9     1,559.3
+ck_obuf             8   62,283     8,918.8       656.4
+ck_csr              1   49,726     6,535.0     1,146.1
+ck_swalloc          1   27,723     2,961.4       519.2
+ck_xbar             1   13,389     1,506.8     1,217.5
+others                   7,141       843.6       554.3
+total                  705,506   151,318.1       491.0
 ==========  =========  =======  ==========  ==========
 
-The others are ``ck_router``'s own logic and clock gates (4,119 cells, +377.0 ps), ``ck_pwr``
-(1,496 cells, +1,683.3 ps), and ``ck_icn`` with its reset synchronizer (1,526 cells). The worst
-path of the block starts in ``ck_csr`` and ends at an AXI output through ``ck_inject``.
+The others are ``ck_router``'s own logic and clock gates (4,119 cells, +554.3 ps), ``ck_pwr``
+(1,496 cells, +1,679.3 ps), and ``ck_icn`` with its reset synchronizer (1,526 cells, +1,057.4 ps
+on a path from ``cmd_req`` to ``cmd_rsp``). The worst path of the block runs inside
+``ck_inject``, from its command queue to a message FIFO of its fetch stage. On ``b054d32``, before
+the AXI read port registers, it started in ``ck_csr`` and ended at an AXI output through
+``ck_inject``, at +352.3 ps.
 
 Reduced sizes
 ~~~~~~~~~~~~~

@@ -170,6 +170,9 @@ the block runs inside `ck_inject`, from its command queue to a message FIFO of i
 | `ck_icn` wiring, reset synchronizer | 1,526 | 137 | +1,057 |
 | total | 705,506 | 151,318 | +491 |
 
+`ck_swalloc` and `ck_ibuf`, whose RTL is that of `b054d32`, came out 1,678 and 581 cells smaller than
+in the synthesis of `b054d32`. Why the flow's synthesis differs between the two runs was not traced.
+
 Units laid out by `make pnr UNIT=name` (ASAP7, corners WC and BC, 2,777 ps), at full size or,
 past 40,000 cells, through the reduced-size tops of `syn/pnr_reduced.sv`. Inputs that come from
 other units and the PHY inputs are timed from the clock pin of one of the unit's own flops (see
