@@ -8,7 +8,7 @@ Torus throughput
 ----------------
 
 The 4 x 4 x 2 torus accepts 47.8 % of bisection capacity at full offered load against the target
-of 55 % (``make torus``, ``torus_432_load``, 190,000 cycles, on ``b054d32``, whose RTL lands). The
+of 55 % (``make torus``, ``torus_432_load``, 190,000 cycles, on ``b054d32``, before the AXI read port registers). The
 best figure measured on any design that landed is 48.0 % (``c2c0ccf``). After four attempts the
 target is missed, and the limits found are the host ends, the split of each input buffer's 21
 packet credits between ten VCs, and the buffer's size (see Fourth attempt). One AXI read and one
@@ -519,7 +519,7 @@ Power
 -----
 
 Idle power is 14.1 % of loaded power against the 10 % target (``make power`` on ``b054d32``,
-whose RTL lands). The figures below are from the run on ``78cd2ad``, the RTL before the
+before the AXI read port registers). The figures below are from the run on ``78cd2ad``, the RTL before the
 registered switch bid of ``ck_swalloc``, which gave 14.2 % (38.18 mW at load, 5.41 mW idle). The
 same run on ``e6c1a5d`` gave the same figures to within 0.01 mW.
 

@@ -133,7 +133,7 @@ The accepted load of a pattern is counted as in the torus throughput measurement
 specification, as flits delivered per cycle per node, and is shown beside the uniform random
 saturation rate of the 4 x 4 x 2 torus (1.9375 flits per cycle per node). The 55 % target holds
 for uniform random traffic only, so these figures have no target. We ran the long rows in
-``make torus`` on ``b054d32``, whose RTL lands, 17,000 cycles after 3,000 of warm-up.
+``make torus`` on ``b054d32``, before the AXI read port registers, 17,000 cycles after 3,000 of warm-up.
 
 .. list-table::
    :header-rows: 1

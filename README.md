@@ -134,14 +134,14 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | link control words per 9-flit packet at light load, with and without early credits | none set | 1.98 and 1.98 | `link_light_load` |
 | longest silence of an idle link with `PWR_IDLE` at zero, 6,000 cycles | under the 1,024-cycle loss-of-sync limit | 271 cycles, no retrain | `link_idle_keepalive`, `top_link_quiet` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
-| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.8 % over 190,000 cycles, no loss, duplication or deadlock (on `b054d32`, whose RTL lands); over 17,000 cycles 47.6, 47.0 and 47.0 % at seeds 12, 112 and 212 (same RTL); 48.0 % over 190,000 cycles on `c2c0ccf`, before the early credit rule | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
+| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.8 % over 190,000 cycles, no loss, duplication or deadlock (on `b054d32`, before the AXI read port registers); over 17,000 cycles 46.7, 47.5 and 45.6 % at seeds 12, 112 and 212 with the AXI read port registers (`0f40ae4`), against 47.6, 47.0 and 47.0 % without them (`35d69db`); 48.0 % over 190,000 cycles on `c2c0ccf`, before the early credit rule | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, accepted against offered load, adaptive mode, 17,000 cycles, seeds 12, 112 and 212 | none set | accepted 30.4 to 30.5 % with 30 % offered, 38.7 to 39.2 % with 40 %, 41.3 to 42.3 % with 45 %, 42.5 to 43.4 % with 50 %, 43.3 to 44.9 % with 55 %, 45.2 to 45.6 % with 60 % and 47.2 to 49.1 % at full load, never above the full-load figure (on the RTL of `e6c1a5d`) | `torus_432_offered_<load>_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus at full offered load, host ends, mean over nodes | none set | AXI read beats in 80.1, 83.6 and 82.1 % of cycles, write beats in 80.1, 83.3 and 81.8 %, each host output holding a flit the interface does not take in 16.8 to 19.0 % of cycles (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `torus_432_offered_100_<seed>` |
 | 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 66.1, 67.1 and 66.4 % of bisection capacity at full offered load, 55.0 % at all three seeds with 55 % offered; no loss, duplication, reordering or illegal route (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
-| 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.677, transpose 0.659 (24 nodes send), complement 0.532, nearest neighbour 0.954, hot spot 0.220; no loss, duplication or deadlock (on `b054d32`, whose RTL lands) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
+| 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.677, transpose 0.659 (24 nodes send), complement 0.532, nearest neighbour 0.954, hot spot 0.220; no loss, duplication or deadlock (on `b054d32`, before the AXI read port registers) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | -0.1 % (no loss): 47.6 % without and 47.6 % with errors (100,000-cycle windows, same seed, 88 words with injected errors, 2,318 words replayed, on `b054d32`); 2.0 % on an earlier design, within the drift between windows | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +491.0 ps (705,506 cells, 151,318 um2) on `097d4ee`, whose RTL lands; +352.3 ps on `b054d32`, before the AXI read port registers | `make synth` |
-| idle power over power under load | at most 10 % | 14.1 % on `b054d32`, whose RTL lands (14.2 % on `78cd2ad`, 38.18 mW load, 5.41 mW idle) | `make power` |
+| idle power over power under load | at most 10 % | 14.1 % on `b054d32`, before the AXI read port registers (14.2 % on `78cd2ad`, 38.18 mW load, 5.41 mW idle) | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.32 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 98.1 % of lines (2,947 of 3,005), 98.0 % of branches (1,037 of 1,058), 264 runs, on `35d69db` | `make coverage` |
@@ -185,7 +185,7 @@ Layout in the implementation and test flow notes, which also give each run's com
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`CORE_UTIL=12`, for its 4,258 pins) |
 | `ck_link` | 17,492 | 3,981 | 28 % | +765.5 / +1,034.9 | +43.4 / +0.8 | routed, no DRC violation, report passes (`097d4ee`, whose `ck_link` lands, `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25`) |
 | `ck_ibuf` | 20,077 | 7,908 | 37 % | +89.9 / +718.0 | +27.5 / +5.1 | routed, no DRC violation, report passes (`e681407`, whose `ck_ibuf` lands, `CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 3,389 hold buffers) |
-| `ck_swalloc` | 28,677 after synthesis | | | -21.4 / +675.4 | +17.2 / +2.5 | routed, fails setup at WC (`b054d32`, whose RTL lands; second attempt, listed in Known issues) |
+| `ck_swalloc` | 28,677 after synthesis | | | -21.4 / +675.4 | +17.2 / +2.5 | routed, fails setup at WC (`b054d32`, whose `ck_swalloc` lands; second attempt, listed in Known issues) |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
 | `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left (two attempts, listed in Known issues) |
 | `ck_eject_reduced` (4 receive connections, 64 tracker entries) | 50,686 | 7,633 | 47 % | +620.7 / +976.6 | +40.3 / +6.3 | routed, no DRC violation, report passes (`b054d32`, whose `ck_eject` lands; second attempt, `HOLD_MARGIN_GRT=25`) |
@@ -245,11 +245,16 @@ given under Formal proofs in Measurements and investigations.
 A section named below is one of Measurements and investigations unless another document is named.
 
 - The 4 x 4 x 2 torus accepts 47.8 % of bisection capacity against the 55 % target (`make torus`,
-  `torus_432_load`, on `b054d32`, and 48.0 % at best on `c2c0ccf`), the limits found being the host
+  `torus_432_load`, on `b054d32`, before the AXI read port registers, and 48.0 % at best on
+  `c2c0ccf`), the limits found being the host
   ends, the split of each input buffer's 21 packet credits between ten VCs and the buffer's size
   (see Torus throughput).
-- Idle power is 14.1 % of loaded power against the 10 % target (`make power` on `b054d32`, whose RTL
-  lands), because idle power is nearly all leakage and the 25 fake SRAM macros leak 3.22 mW whatever
+- The AXI read port registers add two cycles to each payload read, and `torus_432_load_short` gave
+  46.6 % on average over seeds 12, 112 and 212 with them against 47.2 % without, within the spread
+  between seeds. `make torus`, `make power` and `make gate-reset` were not rerun on the design that
+  lands, so their figures are those of `b054d32`.
+- Idle power is 14.1 % of loaded power against the 10 % target (`make power` on `b054d32`, before the AXI read
+  port registers), because idle power is nearly all leakage and the 25 fake SRAM macros leak 3.22 mW whatever
   their state (see Power).
 - `make pnr` does not pass for every unit, so release 1.0 is not named (see Layout in Implementation
   and test flow).
