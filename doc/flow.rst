@@ -503,8 +503,8 @@ ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=4 HOLD_MARGIN_GRT
 - A third run of the same settings with ``HOLD_MARGIN_GRT=25`` (``c689e55``, whose ``ck_csr``
   lands) added 2,332 hold buffers after clock tree synthesis and 1,425 after global routing,
   which ended without overflow at 13.8 % average use. It was stopped at the start of detailed
-  routing, because its router would have needed about 9 GB beside the two larger layouts that
-  were routing, so it has no figures of its own.
+  routing, where its router would have needed about 9 GB, to leave the memory to the layouts of
+  ``ck_ibuf``, ``ck_link`` and ``ck_inject_reduced``, so it has no figures of its own.
 - ``ck_eject_reduced`` (commit ``b054d32``, 37,159 cells after synthesis) routed with no DRC
   violation and met setup, but failed hold at BC by 10.5 ps. Clock tree synthesis found 4,452
   endpoints below the 5 ps margin and added 4,405 hold buffers, and global routing added 9
