@@ -194,8 +194,10 @@ Layout in the implementation and test flow notes, which also give each run's com
 `make gate-test` runs the two-node top-level test `single` (8 KB each way) once per unit, with
 the unit's synthesized netlist in place of its RTL in both nodes, the platform's combinational
 cell models, the project's SRAM models and the project's models of the sequential cells the
-netlists use (see Known issues). Every netlist was made afresh from the RTL of `b054d32`, which
-lands, and every run that passed ended with TEST PASSED after 1,958 cycles. The units were run
+netlists use (see Known issues). Every netlist was made afresh from the RTL of `b054d32`, and
+that of `ck_inject` again from the RTL that lands. Of the other units only `ck_link` has changed
+since, in one condition of its transmitter (see Seed sweep in Measurements and investigations).
+Every run that passed ended with TEST PASSED after 1,958 cycles. The units were run
 one target at a time (`make gate-test-<unit>`), on a machine that other jobs loaded.
 
 | unit | cells | macros | instances per node on the netlist | build | run | result |
@@ -209,7 +211,7 @@ one target at a time (`make gate-test-<unit>`), on a machine that other jobs loa
 | `ck_csr` | 50,643 | 0 | 1 of 1 | 1,819 s | 15 s | pass |
 | `ck_vcalloc` | 79,371 | 0 | 1 of 1 | 540 s | 5 s | pass |
 | `ck_eject` | 111,073 | 1 | 1 of 1 | 803 s | 4 s | pass |
-| `ck_inject` | 160,695 | 2 | 1 of 1 | | | not run: its netlist was made, but its build did not fit in the memory and time left |
+| `ck_inject` | 160,830 | 2 | 1 of 1 | 1,645 s | 4 s | pass (RTL of `c689e55`, whose `ck_inject` lands; the netlist of `b054d32` passed too, build 528 s) |
 
 `make gate-reset` on the netlist of the whole block from `make synth` of `b054d32` (706,629
 cells, 25 macro models) in Icarus: every control output of `ck_icn` is known from the first cycle
@@ -267,8 +269,9 @@ A section named below is one of Measurements and investigations unless another d
     this size needs a machine of its own for three to four hours.
   - `ck_vcalloc_reduced` keeps one input port's logic of eight against the full output state, so the
     fanout on its inputs is lower than in the unit.
-- `make gate-test` has not run the `ck_inject` netlist, because its build did not fit in the memory
-  and time left.
+- `make gate-test` ran the `ck_link` netlist of `b054d32`, not of the design that lands, whose
+  transmitter drops a replay started in the cycle of low-power entry, because the rerun's build
+  was stopped to leave memory to a layout.
 - `make gate-test` covers each unit netlist in its own run, not the whole block at once, which is
   too slow in both simulators (see Gate-level simulation in Implementation and test flow).
 - In `make gate-test` the two host outputs and the inputs other than X+ keep their RTL, because the
