@@ -144,10 +144,10 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | idle power over power under load | at most 10 % | 14.1 % on `b054d32`, before the AXI read port registers (14.2 % on `78cd2ad`, 38.18 mW load, 5.41 mW idle) | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.32 mW), same run | `make power` |
-| RTL line and branch coverage, every bench but the torus | 90 % each | 98.1 % of lines (2,947 of 3,005), 98.0 % of branches (1,037 of 1,058), 264 runs, on `35d69db` | `make coverage` |
+| RTL line and branch coverage, every bench but the torus | 90 % each | 98.2 % of lines (2,955 of 3,009), 98.0 % of branches (1,039 of 1,060), 268 runs, on `e546d09` | `make coverage` |
 | test plan cover points | every point hit | 84 of 84 | `make coverage` |
 | `.ci/run` on a clean clone with an empty HOME, two cores (`taskset -c 0,1`) | within 120 minutes, aimed under 100 | 62 minutes (3,747 s), 369 passed, 0 failed, on `8edb507`, other cores loaded (see Known issues) | `.ci/run` |
-| `.ci/run` on a clean clone with an empty HOME, eight cores | none set | 22 minutes (1,307 s), 369 passed, 0 failed, on `35d69db`, beside a layout and the end of a gate-level build | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, five cores (`taskset -c 0-4`) | none set | 18 minutes (1,106 s) on `e546d09` beside two layouts and a synthesis, 373 passed and 4 failed, the four being rows then listed as known failures that passed (they are ordinary rows since, and pass alone); 22 minutes (1,307 s) on eight cores on `35d69db` | `.ci/run` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
 Cells and area per unit, from `make synth` of `097d4ee`, whose RTL lands. The worst setup path of
