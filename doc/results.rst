@@ -518,8 +518,9 @@ flits per cycle per node accepted).
 Power
 -----
 
-Idle power is 14.1 % of loaded power against the 10 % target (``make power`` on ``b054d32``,
-before the AXI read port registers). The figures below are from the run on ``78cd2ad``, the RTL before the
+Idle power is 14.1 % of loaded power against the 10 % target (``make power`` on ``097d4ee``,
+whose RTL lands: 38.42 mW at load, 5.41 mW idle, 90,306 of 90,312 registers with simulated
+activity). The same figure came from ``b054d32``, before the AXI read port registers. The figures below are from the run on ``78cd2ad``, the RTL before the
 registered switch bid of ``ck_swalloc``, which gave 14.2 % (38.18 mW at load, 5.41 mW idle). The
 same run on ``e6c1a5d`` gave the same figures to within 0.01 mW.
 

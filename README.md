@@ -141,9 +141,9 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.677, transpose 0.659 (24 nodes send), complement 0.532, nearest neighbour 0.954, hot spot 0.220; no loss, duplication or deadlock (on `b054d32`, before the AXI read port registers) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | -0.1 % (no loss): 47.6 % without and 47.6 % with errors (100,000-cycle windows, same seed, 88 words with injected errors, 2,318 words replayed, on `b054d32`); 2.0 % on an earlier design, within the drift between windows | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +491.0 ps (705,506 cells, 151,318 um2) on `097d4ee`, whose RTL lands; +352.3 ps on `b054d32`, before the AXI read port registers | `make synth` |
-| idle power over power under load | at most 10 % | 14.1 % on `b054d32`, before the AXI read port registers (14.2 % on `78cd2ad`, 38.18 mW load, 5.41 mW idle) | `make power` |
+| idle power over power under load | at most 10 % | 14.1 % on `097d4ee`, whose RTL lands (38.42 mW load, 5.41 mW idle); 14.1 % on `b054d32` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
-| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.1 % (2.32 mW), same run | `make power` |
+| idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.0 % (2.32 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 98.2 % of lines (2,955 of 3,009), 98.0 % of branches (1,039 of 1,060), 268 runs, on `e546d09` | `make coverage` |
 | test plan cover points | every point hit | 84 of 84 | `make coverage` |
 | `.ci/run` on a clean clone with an empty HOME, two cores (`taskset -c 0,1`) | within 120 minutes, aimed under 100 | 62 minutes (3,747 s), 369 passed, 0 failed, on `8edb507`, other cores loaded (see Known issues) | `.ci/run` |
@@ -213,8 +213,8 @@ one target at a time (`make gate-test-<unit>`), on a machine that other jobs loa
 | `ck_eject` | 111,073 | 1 | 1 of 1 | 803 s | 4 s | pass |
 | `ck_inject` | 160,830 | 2 | 1 of 1 | 1,645 s | 4 s | pass (RTL of `c689e55`, whose `ck_inject` lands; the netlist of `b054d32` passed too, build 528 s) |
 
-`make gate-reset` on the netlist of the whole block from `make synth` of `b054d32` (706,629
-cells, 25 macro models) in Icarus: every control output of `ck_icn` is known from the first cycle
+`make gate-reset` on the netlist of the whole block from `make synth` of `097d4ee`, whose RTL lands
+(705,506 cells, 25 macro models), in Icarus, as on `b054d32` before it: every control output of `ck_icn` is known from the first cycle
 of reset through the 71 cycles checked.
 
 ## Formal proofs
@@ -253,10 +253,10 @@ A section named below is one of Measurements and investigations unless another d
   (see Torus throughput).
 - The AXI read port registers add two cycles to each payload read, and `torus_432_load_short` gave
   46.6 % on average over seeds 12, 112 and 212 with them against 47.2 % without, within the spread
-  between seeds. `make torus`, `make power` and `make gate-reset` were not rerun on the design that
-  lands, so their figures are those of `b054d32`.
-- Idle power is 14.1 % of loaded power against the 10 % target (`make power` on `b054d32`, before the AXI read
-  port registers), because idle power is nearly all leakage and the 25 fake SRAM macros leak 3.22 mW whatever
+  between seeds. `make torus` was not rerun on the design that lands, so its figures are those of
+  `b054d32`.
+- Idle power is 14.1 % of loaded power against the 10 % target (`make power` on `097d4ee`, whose RTL
+  lands), because idle power is nearly all leakage and the 25 fake SRAM macros leak 3.22 mW whatever
   their state (see Power).
 - `make pnr` does not pass for every unit, so release 1.0 is not named (see Layout in Implementation
   and test flow).
