@@ -189,7 +189,7 @@ Layout in the implementation and test flow notes, which also give each run's com
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes |
 | `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left (two attempts, listed in Known issues) |
 | `ck_eject_reduced` (4 receive connections, 64 tracker entries) | 50,686 | 7,633 | 47 % | +620.7 / +976.6 | +40.3 / +6.3 | routed, no DRC violation, report passes (`b054d32`, whose `ck_eject` lands; second attempt, `HOLD_MARGIN_GRT=25`) |
-| `ck_inject_reduced` | 37,645 after synthesis | | | | | not run |
+| `ck_inject_reduced` (4 send connections, 4 transfer entries) | 48,222 | 9,184 | 28 % | +63.1 / +748.5 | -192.9 / -143.9 | routed, no DRC violation, fails hold at both corners from the host-side inputs (`6f9948c`, whose `ck_inject` lands; second attempt, `CORE_UTIL=25 PLACE_DENS=0.40 HOLD_BUFFERS=50`, no hold repair after global routing; listed in Known issues) |
 
 `make gate-test` runs the two-node top-level test `single` (8 KB each way) once per unit, with
 the unit's synthesized netlist in place of its RTL in both nodes, the platform's combinational
@@ -265,8 +265,14 @@ A section named below is one of Measurements and investigations unless another d
     on each side of its `req` to `grant` paths and launches `req` 232 ps after the edge.
   - `ck_csr_reduced` did not end detailed routing in two attempts (`0cd5ef3`, `04f4d6a`), and its
     best figures are those of global routing (setup +497.2 ps and hold +5.1 ps at WC, no overflow).
-  - `ck_inject_reduced` (37,645 cells after synthesis) was never laid out, because each layout of
-    this size needs a machine of its own for three to four hours.
+    A third run was stopped before detailed routing to leave memory to the other layouts.
+  - `ck_inject_reduced` fails hold after two attempts on `6f9948c`, because its host-side inputs
+    (`axi_rsp`, `cmd_req`) are timed from the ideal clock edge while the clock reaches their flops
+    400 to 500 ps later, and the flow's repair cannot add that much delay to every input bit. At
+    `CORE_UTIL=35` the repair after clock tree synthesis added 13,531 buffers and met hold, but
+    after global routing a staging macro's write data stayed at -11.0 ps and the run was stopped.
+    At `CORE_UTIL=25` that repair gave up at -339 ps, and routed without further repair the unit
+    has hold -192.9 ps (WC) and -143.9 ps (BC) from `axi_rsp` to the R beat register.
   - `ck_vcalloc_reduced` keeps one input port's logic of eight against the full output state, so the
     fanout on its inputs is lower than in the unit.
 - `make gate-test` ran the `ck_link` netlist of `b054d32`, not of the design that lands, whose
