@@ -469,6 +469,7 @@ top                 cells   area um2  util    setup WC  hold WC  setup BC  hold 
 ck_vcalloc_reduced  10,615   1,110.2  42.0 %     701.5     17.2    1038.4      2.4  routed, 0 DRC       pass
 ck_csr_reduced      33,516   4,207.9  45.4 %     625.4     26.7    1007.4      5.0  global route only   not ended
 ck_eject_reduced    50,686   7,632.5  46.8 %     620.7     40.3     976.6      6.3  routed, 0 DRC       pass
+ck_inject_reduced   48,222   9,184.2  27.7 %      63.1   -192.9     748.5   -143.9  routed, 0 DRC       fail
 ==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
 
 The commands and run times, from the start of synthesis to the end of the report, were:
@@ -481,6 +482,8 @@ ck_csr_reduced      ``make pnr UNIT=ck_csr_reduced NUM_CORES=2``                
 ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=4 HOLD_MARGIN_GRT=25``      59 min from
                                                                                            the first run's
                                                                                            clock tree
+ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``           about 80 min
+                    ``PLACE_DENS=0.40 HOLD_BUFFERS=50 HOLD_MARGIN_GRT=-1000``
 ==================  =====================================================================  ===============
 
 - ``ck_vcalloc_reduced`` passes every check of ``syn/pnr_report.tcl``. The flow added 44 hold
@@ -527,8 +530,36 @@ ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=4 HOLD_MARGIN_GRT
   13.6 % average use. Detailed routing took 40 minutes and five iterations (9,141 violations
   after the first, then 892, 384, 9 and none), with a peak of 14.4 GB. The worst hold endpoint
   at BC is the tracker macro (+6.3 ps).
-- ``ck_inject_reduced`` was not laid out, because a layout of this size needs a machine of its
-  own for three to four hours.
+- ``ck_inject_reduced`` was first run on ``10e87eb``, where the AXI R data went from the port
+  straight to the write data of the two staging macros and the AR request came out of the
+  packet cut logic. Before placement, setup failed by 33 ps from ``sconn_reset_idx`` through
+  the cut logic to ``axi_req``, a path of about 25 gates between the 700 ps port budgets, and
+  after clock tree synthesis the macros' write data had -229.7 ps of hold from ``axi_rsp``.
+  The repair stopped at the buffer limit (``RSZ-0060``). The AR request now leaves from a
+  register and each R beat is registered before it is staged (``6f9948c``).
+- On ``6f9948c`` (38,789 cells after synthesis) every host-side input still fails hold by 400 ps
+  to 500 ps after clock tree synthesis, because those inputs are timed from the ideal edge (see
+  Unit inputs) and the clock reaches the flops that take ``axi_rsp`` and ``cmd_req`` 400 ps to
+  500 ps after it. The 4,210 failing endpoints are mostly the R beat register and the command
+  queue. ``HOLD_BUFFERS=50`` raises the buffer limit of the repair after clock tree synthesis.
+- The first attempt (``CORE_UTIL=35 PLACE_DENS=0.50 HOLD_MARGIN_GRT=25 HOLD_BUFFERS=50``)
+  repaired hold to 5 ps after clock tree synthesis with 13,531 buffers in 74 s. Global routing
+  ended without overflow, but the repair after it stayed at -11.0 ps on ``wd_in[139]`` of a
+  staging macro, fed from the R beat register, while it added 2,300 buffers without changing
+  the total negative slack, and the run was stopped there.
+- The second attempt (``CORE_UTIL=25 PLACE_DENS=0.40 HOLD_BUFFERS=50``) gave a larger core, and
+  there the repair after clock tree synthesis gave up at -339.1 ps and took back its buffers.
+  The repair after global routing, to 25 ps, stayed at -96.3 ps on the R beat register and was
+  stopped, so the run was made again from clock tree synthesis with ``HOLD_MARGIN_GRT=-1000``,
+  which leaves hold unrepaired. Detailed routing was killed once by the kernel at 18.8 GB with
+  six threads, and took 31 minutes and five iterations on four threads (9,223 violations after
+  the first, then 842, 428, 22 and none), with a peak of 18.8 GB. The routed unit meets setup
+  (+63.1 ps at WC, on a path from ``cmd_req`` to the ``evt`` output) and fails hold by
+  192.9 ps (WC) and 143.9 ps (BC), from ``axi_rsp[82]`` to ``beat_data[78]``.
+- A unit whose inputs come straight from the block's host-side ports cannot meet hold in this
+  flow without several hundred picoseconds of buffers on every such input. The same holds for the
+  block: its host-side inputs are timed from the ideal edge while its clock tree is several
+  hundred picoseconds deep.
 
 Gate-level simulation
 ---------------------
