@@ -540,15 +540,15 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
 - On ``6f9948c`` (38,789 cells after synthesis) every host-side input still fails hold by 400 ps
   to 500 ps after clock tree synthesis, because those inputs are timed from the ideal edge (see
   Unit inputs) and the clock reaches the flops that take ``axi_rsp`` and ``cmd_req`` 400 ps to
-  500 ps after it. The 4,210 failing endpoints are mostly the R beat register and the command
-  queue. ``HOLD_BUFFERS=50`` raises the buffer limit of the repair after clock tree synthesis.
+  500 ps after it. The worst of the 4,210 failing endpoints are the R beat register's flops.
+  ``HOLD_BUFFERS=50`` raises the buffer limit of the repair after clock tree synthesis.
 - The first attempt (``CORE_UTIL=35 PLACE_DENS=0.50 HOLD_MARGIN_GRT=25 HOLD_BUFFERS=50``)
   repaired hold to 5 ps after clock tree synthesis with 13,531 buffers in 74 s. Global routing
   ended without overflow, but the repair after it stayed at -11.0 ps on ``wd_in[139]`` of a
   staging macro, fed from the R beat register, while it added 2,300 buffers without changing
   the total negative slack, and the run was stopped there.
 - The second attempt (``CORE_UTIL=25 PLACE_DENS=0.40 HOLD_BUFFERS=50``) gave a larger core, and
-  there the repair after clock tree synthesis gave up at -339.1 ps and took back its buffers.
+  there the repair after clock tree synthesis gave up at -339.1 ps with 2 buffers inserted.
   The repair after global routing, to 25 ps, stayed at -96.3 ps on the R beat register and was
   stopped, so the run was made again from clock tree synthesis with ``HOLD_MARGIN_GRT=-1000``,
   which leaves hold unrepaired. Detailed routing was killed once by the kernel at 18.8 GB with
