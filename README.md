@@ -249,9 +249,8 @@ A section named below is one of Measurements and investigations unless another d
 
 - The 4 x 4 x 2 torus accepts 47.8 % of bisection capacity against the 55 % target (`make torus`,
   `torus_432_load`, on `b054d32`, before the AXI read port registers, and 48.0 % at best on
-  `c2c0ccf`), the limits found being the host
-  ends, the split of each input buffer's 21 packet credits between ten VCs and the buffer's size
-  (see Torus throughput).
+  `c2c0ccf`), the limits found being the host ends, the split of each input buffer's 21 packet
+  credits between ten VCs and the buffer's size (see Torus throughput).
 - The AXI read port registers add two cycles to each payload read, and `torus_432_load_short` gave
   46.6 % on average over seeds 12, 112 and 212 with them against 47.2 % without, within the spread
   between seeds. `make torus` was not rerun on the design that lands, so its figures are those of
