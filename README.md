@@ -144,10 +144,10 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | idle power over power under load | at most 10 % | 14.1 % on `097d4ee`, whose RTL lands (38.42 mW load, 5.41 mW idle); 14.1 % on `b054d32` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.0 % (2.32 mW), same run | `make power` |
-| RTL line and branch coverage, every bench but the torus | 90 % each | 98.2 % of lines (2,955 of 3,009), 98.0 % of branches (1,039 of 1,060), 268 runs, on `e546d09` | `make coverage` |
+| RTL line and branch coverage, every bench but the torus | 90 % each | 98.2 % of lines (2,955 of 3,009), 98.0 % of branches (1,039 of 1,060), 268 runs, on `fe538fb` | `make coverage` |
 | test plan cover points | every point hit | 84 of 84 | `make coverage` |
 | `.ci/run` on a clean clone with an empty HOME, two cores (`taskset -c 0,1`) | within 120 minutes, aimed under 100 | 62 minutes (3,747 s), 369 passed, 0 failed, on `8edb507`, other cores loaded (see Known issues) | `.ci/run` |
-| `.ci/run` on a clean clone with an empty HOME, five cores (`taskset -c 0-4`) | none set | 18 minutes (1,106 s) on `e546d09` beside two layouts and a synthesis, 373 passed and 4 failed, the four being rows then listed as known failures that passed (they are ordinary rows since, and pass alone); 22 minutes (1,307 s) on eight cores on `35d69db` | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores | none set | 10 minutes (591 s), 377 passed, 0 failed, on `fe538fb`, beside a layout and a gate-level build | `.ci/run` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
 Cells and area per unit, from `make synth` of `097d4ee`, whose RTL lands. The worst setup path of
@@ -196,8 +196,7 @@ flow notes, which also give each run's command, design and run time).
 the unit's synthesized netlist in place of its RTL in both nodes, the platform's combinational
 cell models, the project's SRAM models and the project's models of the sequential cells the
 netlists use (see Known issues). Every netlist was made afresh from the RTL of `b054d32`, and
-that of `ck_inject` again from the RTL that lands. Of the other units only `ck_link` has changed
-since, in one condition of its transmitter (see Seed sweep in Measurements and investigations).
+those of `ck_inject` and `ck_link`, which have changed since, again from the RTL that lands.
 Every run that passed ended with TEST PASSED after 1,958 cycles. The units were run
 one target at a time (`make gate-test-<unit>`), on a machine that other jobs loaded.
 
@@ -208,7 +207,7 @@ one target at a time (`make gate-test-<unit>`), on a machine that other jobs loa
 | `ck_xbar` | 13,389 | 0 | 1 of 1 | 999 s | 6 s | pass |
 | `ck_swalloc` | 28,677 | 0 | 1 of 1 | 1,474 s | 13 s | pass |
 | `ck_ibuf` | 15,374 | 2 | 1 of 8 (input X+) | 1,304 s | 13 s | pass |
-| `ck_link` | 12,407 | 1 | 6 of 6 | 1,329 s | 24 s | pass (a first build was stopped at its 2,400 s limit) |
+| `ck_link` | 12,389 | 1 | 6 of 6 | 827 s | 3 s | pass (RTL of `fe538fb`, whose `ck_link` lands; the netlist of `b054d32` passed too) |
 | `ck_csr` | 50,643 | 0 | 1 of 1 | 1,819 s | 15 s | pass |
 | `ck_vcalloc` | 79,371 | 0 | 1 of 1 | 540 s | 5 s | pass |
 | `ck_eject` | 111,073 | 1 | 1 of 1 | 803 s | 4 s | pass |
@@ -275,9 +274,6 @@ A section named below is one of Measurements and investigations unless another d
     has hold -192.9 ps (WC) and -143.9 ps (BC) from `axi_rsp` to the R beat register.
   - `ck_vcalloc_reduced` keeps one input port's logic of eight against the full output state, so the
     fanout on its inputs is lower than in the unit.
-- `make gate-test` ran the `ck_link` netlist of `b054d32`, not of the design that lands, whose
-  transmitter drops a replay started in the cycle of low-power entry, because the rerun's build
-  was stopped to leave memory to a layout.
 - `make gate-test` covers each unit netlist in its own run, not the whole block at once, which is
   too slow in both simulators (see Gate-level simulation in Implementation and test flow).
 - In `make gate-test` the two host outputs and the inputs other than X+ keep their RTL, because the
