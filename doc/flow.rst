@@ -644,7 +644,8 @@ Results
 ~~~~~~~
 
 The runs below are on the RTL of ``b054d32``, where each SRAM macro is clocked through one gate
-from the free clock. Every netlist was synthesized afresh by the netlist rule of the Makefile.
+from the free clock, and the last two on the RTL that lands, whose ``ck_inject`` has the AXI read
+port registers and whose ``ck_link`` drops a replay started in the cycle of low-power entry. Every netlist was synthesized afresh by the netlist rule of the Makefile.
 The units ran as the targets ``gate-test-name`` that ``gate-test`` calls, one or two builds at a
 time beside ``make synth`` and ``make gate-reset``, on a machine that other jobs loaded to an
 average of 2 to 38 on its eight cores. Cells are standard cells after synthesis, without the
@@ -665,7 +666,9 @@ unit            cells    macros  instances  build            run    result
 ``ck_vcalloc``   79,371       0  1 of 1     1,478 s          \-     stopped, see below
 ``ck_vcalloc``   79,371       0  1 of 1     540 s            5 s    pass
 ``ck_eject``    111,073       1  1 of 1     803 s            4 s    pass
-``ck_inject``   160,695       2  1 of 1     \-               \-     not run
+``ck_inject``   160,695       2  1 of 1     528 s            4 s    pass
+``ck_inject``   160,830       2  1 of 1     1,645 s          4 s    pass, RTL of ``c689e55``
+``ck_link``      12,389       1  6 of 6     827 s            3 s    pass, RTL of ``fe538fb``
 ==============  =======  ======  =========  ===============  =====  ===========================
 
 - Every run that passed ends with ``TEST PASSED`` after 1,958 cycles (20 us), with both messages
