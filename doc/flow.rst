@@ -494,6 +494,11 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   use, and detailed routing took 48 minutes and five iterations (4,575 violations after the
   first, none after the last), with a peak of 3.8 GB. The run was made on the tops of commit
   ``0cd5ef3``, whose two lint comments were added after its synthesis.
+  The shared arbiters changed after ``0cd5ef3`` (``16dcda8``), so the top was laid out again on
+  ``3c58291``, whose ``ck_vcalloc`` lands, with ``NUM_CORES=3``. It gave the same cells, area and
+  slacks to the tenth of a picosecond, and detailed routing again took five iterations (4,575
+  violations after the first, then 702, 625, 7 and none), in 27 minutes from synthesis to the
+  report.
 - ``ck_csr_reduced`` (commit ``0cd5ef3``) needed 2,287 hold buffers after clock tree synthesis,
   and hold was met at both corners through global routing, which ended without overflow at 17 %
   average use. Its figures above are from global-route parasitics. Detailed routing ended its

@@ -187,7 +187,7 @@ flow notes, which also give each run's command, design and run time).
 | `ck_link` | 17,492 | 3,981 | 28 % | +765.5 / +1,034.9 | +43.4 / +0.8 | routed, no DRC violation, report passes (`097d4ee`, whose `ck_link` lands, `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25`) |
 | `ck_ibuf` | 20,077 | 7,908 | 37 % | +89.9 / +718.0 | +27.5 / +5.1 | routed, no DRC violation, report passes (`e681407`, whose `ck_ibuf` lands, `CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 3,389 hold buffers) |
 | `ck_swalloc` | 28,677 after synthesis | | | -21.4 / +675.4 | +17.2 / +2.5 | routed, fails setup at WC (`b054d32`, whose `ck_swalloc` lands; second attempt, listed in Known issues) |
-| `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes (`0cd5ef3`) |
+| `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes (`3c58291`, whose `ck_vcalloc` lands; the same figures as on `0cd5ef3`) |
 | `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left (two attempts, listed in Known issues) |
 | `ck_eject_reduced` (4 receive connections, 64 tracker entries) | 50,686 | 7,633 | 47 % | +620.7 / +976.6 | +40.3 / +6.3 | routed, no DRC violation, report passes (`b054d32`, whose `ck_eject` lands; second attempt, `HOLD_MARGIN_GRT=25`) |
 | `ck_inject_reduced` (4 send connections, 4 transfer entries) | 48,222 | 9,184 | 28 % | +63.1 / +748.5 | -192.9 / -143.9 | routed, no DRC violation, fails hold at both corners from the host-side inputs (`6f9948c`, whose `ck_inject` lands; second attempt, `CORE_UTIL=25 PLACE_DENS=0.40 HOLD_BUFFERS=50`, no hold repair after global routing; listed in Known issues) |
