@@ -267,7 +267,7 @@ A section named below is one of Measurements and investigations unless another d
     A third run was stopped before detailed routing to leave memory to the other layouts.
   - `ck_inject_reduced` fails hold after two attempts on `6f9948c`, because its host-side inputs
     (`axi_rsp`, `cmd_req`) are timed from the ideal clock edge while the clock reaches their flops
-    400 to 500 ps later, and the flow's repair cannot add that much delay to every input bit. At
+    400 to 500 ps later, so every input bit that goes to a flop needs that much delay. At
     `CORE_UTIL=35` the repair after clock tree synthesis added 13,531 buffers and met hold, but
     after global routing a staging macro's write data stayed at -11.0 ps and the run was stopped.
     At `CORE_UTIL=25` that repair gave up at -339 ps, and routed without further repair the unit
