@@ -18,13 +18,13 @@ set_output_delay -min 50  -clock $clk_name [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs
 set_load 4 [all_outputs]
 
-# UNIT INPUTS
-# Inside the block a unit's inputs come from flops that the block's clock tree clocks with the
-# unit's own, so a unit laid out alone times them from the clock pin of one of its flops at each
-# corner. The PHY is clocked by the same balanced tree and launches phy_rx from its own flops, so
-# phy_rx is timed the same way. The host-side ports of the block keep the ideal edge.
-set block_inputs {apb_req* cmd_req* axi_rsp* cpl_rsp*}
-
+# UNIT PORTS
+# Inside the block every port of a unit faces a flop that the block's balanced clock tree clocks
+# with the unit's own flops, and the block's host-side ports face flops on the chip's tree. A
+# unit laid out alone therefore times every port, inputs and outputs alike, from the clock pin
+# of one of its own flops at each corner, because the ideal edge is early by the unit's clock
+# insertion in both directions. The whole block in make synth has no clock tree and keeps the
+# ideal edge.
 proc first_flop_clock {net_name} {
   set nets [list $net_name]
   for {set level 0} {$level < 3 && [llength $nets] > 0} {incr level} {
@@ -52,21 +52,11 @@ proc first_flop_clock {net_name} {
 
 if {[current_design] ne "ck_icn"} {
   set reference [first_flop_clock $clk_port_name]
-  set unit_inputs {}
-  foreach port $non_clock_inputs {
-    set name [get_name $port]
-    set outside 0
-    foreach pattern $block_inputs {
-      if {[string match $pattern $name]} {
-        set outside 1
-      }
-    }
-    if {!$outside} {
-      lappend unit_inputs $port
-    }
-  }
-  if {$reference ne "" && [llength $unit_inputs] > 0} {
-    set_input_delay -max 700 -clock $clk_name -reference_pin [get_pins $reference] $unit_inputs
-    set_input_delay -min 50 -clock $clk_name -reference_pin [get_pins $reference] $unit_inputs
+  if {$reference ne ""} {
+    set reference_pin [get_pins $reference]
+    set_input_delay  -max 700 -clock $clk_name -reference_pin $reference_pin $non_clock_inputs
+    set_input_delay  -min 50  -clock $clk_name -reference_pin $reference_pin $non_clock_inputs
+    set_output_delay -max 700 -clock $clk_name -reference_pin $reference_pin [all_outputs]
+    set_output_delay -min 50  -clock $clk_name -reference_pin $reference_pin [all_outputs]
   }
 }
