@@ -191,7 +191,7 @@ module ck_csr_count
     ni_count_inc[2] = {1'b0, inject_evt_q.read_error};
     ni_count_inc[3] = {1'b0, inject_evt_q.timeout};
     ni_count_inc[4] = eject_evt_q.pkt_ejected;
-    ni_count_inc[5] = {1'b0, eject_evt_q.drop_pkt};
+    ni_count_inc[5] = eject_evt_q.drop_pkt;
     ni_count_inc[6] = {1'b0, eject_evt_q.nack_sent};
     ni_count_inc[7] = {1'b0, eject_evt_q.write_error};
     ni_count_inc[8] = {1'b0, eject_evt_q.seq_gap};
@@ -213,7 +213,7 @@ module ck_csr_count
     irq_pulse[IRQ_CMD_ERROR]   = inject_evt_q.cmd_error;
     irq_pulse[IRQ_READ_ERROR]  = inject_evt_q.read_error;
     irq_pulse[IRQ_TX_TIMEOUT]  = inject_evt_q.timeout;
-    irq_pulse[IRQ_DROP_PKT]    = eject_evt_q.drop_pkt || inject_evt_q.cts_drop;
+    irq_pulse[IRQ_DROP_PKT]    = eject_evt_q.drop_pkt != '0 || inject_evt_q.cts_drop;
     irq_pulse[IRQ_NACK_SENT]   = eject_evt_q.nack_sent;
     irq_pulse[IRQ_WRITE_ERROR] = eject_evt_q.write_error;
     irq_pulse[IRQ_SEQ_GAP]     = eject_evt_q.seq_gap;

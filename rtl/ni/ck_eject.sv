@@ -239,17 +239,10 @@ module ck_eject
   end
 
   // EVENTS
-  // Drops from the three sources can meet in one cycle, so the surplus is held and sent later.
   // A response is dropped either here (poisoned) or at the sender's match, never both.
-  logic [3:0] drop_pending_q;
-  logic [3:0] drop_total;
-
-  assign drop_total = drop_pending_q + 4'(msg_drop) + 4'(rsp_drop) + 4'(resp_drop);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drop_pending_q   <= '0;
-      evt.drop_pkt     <= 1'b0;
+      evt.drop_pkt     <= '0;
       evt.nack_sent    <= 1'b0;
       evt.write_error  <= 1'b0;
       evt.seq_gap      <= 1'b0;
@@ -257,8 +250,7 @@ module ck_eject
       evt.rts_received <= 1'b0;
       evt.data_drop    <= 1'b0;
     end else begin
-      drop_pending_q   <= drop_total == '0 ? '0 : drop_total - 1'b1;
-      evt.drop_pkt     <= drop_total != '0;
+      evt.drop_pkt     <= 2'(msg_drop) + 2'(rsp_drop) + 2'(resp_drop);
       evt.nack_sent    <= msg_nack;
       evt.write_error  <= b_valid && b_error;
       evt.seq_gap      <= msg_seq_gap;
@@ -273,7 +265,7 @@ module ck_eject
   // request are not included, so a clock gate must also wake on them. Credit returns and event
   // pulses are registered and keep idle low until they clear, because a clock stopped on one
   // would repeat it every cycle.
-  assign idle = rx_idle && msg_idle && wr_idle && cpl_count == '0 && drop_pending_q == '0
+  assign idle = rx_idle && msg_idle && wr_idle && cpl_count == '0
       && ej_credit == '0 && evt == '0;
 
   // The node coordinates are not needed, because the router ejects only packets for this node.
@@ -290,8 +282,6 @@ module ck_eject
   ));
   a_scpl_stable :
   assert property (@(posedge clk) disable iff (!rst_n) scpl_valid && !scpl_ready |=> scpl_valid);
-  a_drop_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_pending_q < 4'd12);
   // Without a wake term the unit stays idle, so a gated clock may stay off.
   a_idle_holds :
   assert property (@(posedge clk) disable iff (!rst_n)

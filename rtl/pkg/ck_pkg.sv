@@ -609,7 +609,7 @@ package ck_pkg;
 
   typedef struct packed {
     logic [1:0] pkt_ejected;  // packets taken from the host outputs this cycle, 0 to 2
-    logic drop_pkt;     // packet matching no state
+    logic [1:0] drop_pkt;  // packets matching no state this cycle, 0 to 3
     logic nack_sent;    // tracker full at allocation
     logic write_error;  // AXI write response with an error
     logic seq_gap;      // message sequence gap at a receive connection
