@@ -97,24 +97,28 @@ that repeat (eight input units, eight output units, six links), because one run 
 most of the block's area. ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are past
 40,000 cells each and are laid out at reduced sizes (see Reduced sizes).
 
-Unit inputs
-~~~~~~~~~~~
+Unit ports
+~~~~~~~~~~
 
-Inside ``ck_icn`` most inputs of a unit come from flops of another unit (or from the reset
-synchronizer), and the block's clock tree clocks those flops at about the same insertion delay
-as the unit's own. A unit laid out alone has no such neighbour, and its clock tree puts its own
-flops and macros from about 140 ps (``ck_obuf``) to 490 ps (the replay macro of ``ck_link``)
-after the ideal edge at its clock port (WC). Timed from that ideal edge, the 50 ps minimum input
-delay asks the flow to delay every input by the whole insertion. Inside the block the
-neighbour's own insertion covers that delay, and in a unit run the flow cannot add it within its
-hold buffer limit (by default 20 % of the instances).
+Inside ``ck_icn`` every port of a unit faces a flop of another unit (or the reset synchronizer),
+and the block's clock tree clocks that flop at about the same insertion delay as the unit's own.
+The block's host-side ports (``apb_req``, ``cmd_req``, ``axi_rsp``, ``cpl_rsp`` and their
+responses) face flops on the chip's clock tree, which is balanced against the block's. A unit
+laid out alone has no such neighbour, and its clock tree puts its own flops and macros from about
+140 ps (``ck_obuf``) to 500 ps (``ck_inject``) after the ideal edge at its clock port (WC). The
+ideal edge is therefore wrong by the unit's insertion in both directions. On inputs the 50 ps
+minimum delay asks the flow to delay every input by the whole insertion, and on outputs the
+700 ps maximum delay takes the insertion from the logic before the port.
 
-``syn/constraints.sdc`` therefore times the unit's inputs from the clock pin of one of its flops
-(``-reference_pin``), at each corner, with the same 700 ps maximum and 50 ps minimum delays. The
-flop is the first by name among the flops nearest the clock port (behind the fewest clock gates).
-The maximum delay counts from the same pin, so setup on inputs is checked at least as strictly as
-before. The host-side ports of ``ck_icn`` (``apb_req``, ``cmd_req``, ``axi_rsp`` and
-``cpl_rsp``) and every input of ``ck_icn`` itself keep the ideal edge, and so do all outputs.
+``syn/constraints.sdc`` times every non-clock port of a unit run, inputs and outputs, host-side
+ports included, from the clock pin of one of the unit's flops (``-reference_pin``) at each
+corner, with the same 700 ps maximum and 50 ps minimum delays, the same 50 ps uncertainty and
+the same clock. The flop is the first by name among the flops nearest the clock port (behind the
+fewest clock gates). ``make synth`` of the whole block keeps the ideal edge, because it has no
+clock tree. Until ``7ea1454`` the outputs and the host-side inputs kept the ideal edge, which cost
+``ck_swalloc`` about 232 ps on its ``req`` to ``grant`` paths (setup -21.4 ps at WC) and gave
+``ck_inject_reduced`` a hold requirement of 400 ps to 500 ps on its host-side inputs (hold
+-192.9 ps after routing, or 13,531 hold buffers).
 
 The PHY inputs (``phy_rx``) are timed from the reference flop as well. The PHY is synchronous to
 ``clk`` and launches ``phy_rx`` from its own flops, which the chip's clock tree balances against
@@ -289,7 +293,7 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   overflow at 9.4 % average use. Hold repair after clock tree synthesis started from -45 ps at
   the macro's data pins and added 1,429 buffers, global routing added 7 more, and hold is met at
   both corners from then on. The first run of the same RTL (``ce679ee``), with ``phy_rx`` still
-  on the ideal edge, stopped in clock tree synthesis at the hold buffer limit (see Unit inputs).
+  on the ideal edge, stopped in clock tree synthesis at the hold buffer limit (see Unit ports).
   Detailed routing was killed twice by the machine running out of memory, at 7.2 GB, while other layouts routed
   beside it. The third attempt reached 2,699 violations after its first iteration, 329 after the
   second and none at the end, after 41 minutes. The run time of 65 minutes counts 14 minutes to
@@ -547,7 +551,7 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   register and each R beat is registered before it is staged (``6f9948c``).
 - On ``6f9948c`` (38,789 cells after synthesis) every host-side input still fails hold by 400 ps
   to 500 ps after clock tree synthesis, because those inputs are timed from the ideal edge (see
-  Unit inputs) and the clock reaches the flops that take ``axi_rsp`` and ``cmd_req`` 400 ps to
+  Unit ports) and the clock reaches the flops that take ``axi_rsp`` and ``cmd_req`` 400 ps to
   500 ps after it. The worst of the 4,210 failing endpoints are the R beat register's flops.
   ``HOLD_BUFFERS=50`` raises the buffer limit of the repair after clock tree synthesis.
 - The first attempt (``CORE_UTIL=35 PLACE_DENS=0.50 HOLD_MARGIN_GRT=25 HOLD_BUFFERS=50``)
