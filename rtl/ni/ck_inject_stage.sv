@@ -79,11 +79,17 @@ module ck_inject_stage
   assign sleep = reserved == '0 && !reserve_valid;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic bank_read;
-    logic bank_write;
+    logic              bank_read;
+    logic              bank_write;
+    logic [FLIT_W-1:0] bank_wdata;
 
     assign bank_read  = read_valid && read_bank == 1'(b);
     assign bank_write = write_valid && write_bank == 1'(b);
+
+    // Write data is held at zero outside the bank's own writes, so the idle bank's data pins do
+    // not toggle. The gate also gives each macro its own net from the R beat register, whose
+    // direct connection to both macros could not be repaired for hold after global routing.
+    assign bank_wdata = bank_write ? write_data : '0;
 
     ck_ram_1rw #(
         .DEPTH(SLOTS),
@@ -95,7 +101,7 @@ module ck_inject_stage
         .enable(bank_read || bank_write),
         .write (bank_write),
         .addr  (bank_write ? write_ptr : read_ptr),
-        .wdata (write_data),
+        .wdata (bank_wdata),
         .rdata (bank_rdata[b])
     );
   end
