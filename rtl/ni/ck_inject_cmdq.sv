@@ -191,13 +191,6 @@ module ck_inject_cmdq
       head_cmd[q].local_addr  = head.local_addr;
       head_cmd[q].conn        = head.conn;
     end
-
-`ifndef SYNTHESIS
-    a_store_room :
-    assert property (@(posedge clk) disable iff (!rst_n) store_in_valid |-> store_in_ready);
-    a_head_order :
-    assert property (@(posedge clk) disable iff (!rst_n) store_valid |-> head_full);
-`endif
   end
 
   ck_fifo #(
@@ -251,6 +244,12 @@ module ck_inject_cmdq
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_check
     a_queue_bound :
     assert property (@(posedge clk) disable iff (!rst_n) queue_count[q] <= CNT_W'(DEPTH));
+    a_store_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      g_queue[q].store_in_valid |-> g_queue[q].store_in_ready);
+    a_head_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      g_queue[q].store_valid |-> g_queue[q].head_full);
   end
   a_bad_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bad_count <= BAD_CNT_W'(BAD_DEPTH));

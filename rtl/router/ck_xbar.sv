@@ -36,14 +36,16 @@ module ck_xbar
     end
 
     assign out_valid[out] = enable[out] && select[out] != '0;
+  end
 
-    // ASSERTIONS
+  // ASSERTIONS
 `ifndef SYNTHESIS
+  for (genvar out = 0; out < NUM_PORTS; out++) begin : g_slice_check
     a_one_input :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(select[out]));
     a_enabled :
     assert property (@(posedge clk) disable iff (!rst_n) select[out] != '0 |-> enable[out]);
-`endif
   end
+`endif
 
 endmodule
