@@ -265,8 +265,7 @@ module ck_eject
   // request are not included, so a clock gate must also wake on them. Credit returns and event
   // pulses are registered and keep idle low until they clear, because a clock stopped on one
   // would repeat it every cycle.
-  assign idle = rx_idle && msg_idle && wr_idle && cpl_count == '0
-      && ej_credit == '0 && evt == '0;
+  assign idle = rx_idle && msg_idle && wr_idle && cpl_count == '0 && ej_credit == '0 && evt == '0;
 
   // The node coordinates are not needed, because the router ejects only packets for this node.
   logic unused_inputs;

@@ -721,6 +721,9 @@ module ck_eject_msg
   assert property (@(posedge clk) disable iff (!rst_n) h1_valid_q |-> pkt_ready);
   a_no_resp_wait :
   assert property (@(posedge clk) disable iff (!rst_n) h0_valid_q && h0_resp |-> resp_in_ready);
+  // evt_drop counts one packet, so the header and accounting stages never drop together.
+  a_one_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(h0_dropped && h1_dropped));
   // Two APB writes can bring resets two cycles apart, and the first is applied by then.
   a_reset_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
