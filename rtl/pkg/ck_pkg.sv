@@ -608,14 +608,14 @@ package ck_pkg;
   } ck_inject_evt_t;
 
   typedef struct packed {
-    logic [1:0] pkt_ejected;  // packets taken from the host outputs this cycle, 0 to 2
-    logic [1:0] drop_pkt;  // packets matching no state this cycle, 0 to 3
-    logic nack_sent;    // tracker full at allocation
-    logic write_error;  // AXI write response with an error
-    logic seq_gap;      // message sequence gap at a receive connection
-    logic timeout;      // receive message timed out
-    logic rts_received; // RTS taken, allocated or refused
-    logic data_drop;    // DATA packet dropped, also counted as drop_pkt
+    logic [1:0] pkt_ejected;   // packets taken from the host outputs this cycle, 0 to 2
+    logic [1:0] drop_pkt;      // packets matching no state this cycle, 0 to 3
+    logic       nack_sent;     // tracker full at allocation
+    logic       write_error;   // AXI write response with an error
+    logic       seq_gap;       // message sequence gap at a receive connection
+    logic       timeout;       // receive message timed out
+    logic       rts_received;  // RTS taken, allocated or refused
+    logic       data_drop;     // DATA packet dropped, also counted as drop_pkt
   } ck_eject_evt_t;
 
   // AXI4 AND APB
