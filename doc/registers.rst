@@ -12,7 +12,7 @@ Fields not listed read as zero and ignore writes. The reset value is zero unless
    * - 0x000
      - ID
      - RO
-     - 0x434B_0100
+     - minor 7:0, major 15:8, block 31:16 (0x434B)
    * - 0x004
      - NODE
      - RW
@@ -106,6 +106,9 @@ Fields not listed read as zero and ignore writes. The reset value is zero unless
      - PWR_CNT[p][c]
      - RO, write clears
      - c: 0 lp_entry, 1 wake, 2 wake_error
+
+ID holds the block identifier and the release number. The release is 0.9 (ID reads
+0x434B_0009) until release 1.0 is named, which will read 0x434B_0100.
 
 Counters are 32 bits, count one per event and wrap. Events are registered where they enter the
 register block, so an event that a unit signals in cycle t is counted, and sets its IRQ_STATUS

@@ -9,7 +9,16 @@
 
 /* Global registers */
 #define CK_ID                 0x000u
-#define CK_ID_VALUE           0x434B0100u
+#define CK_ID_VALUE           0x434B0009u
+
+/* ID, block identifier and release (0.9 until release 1.0 is named) */
+#define CK_ID_MINOR_SHIFT     0u
+#define CK_ID_MINOR_MASK      0x000000FFu
+#define CK_ID_MAJOR_SHIFT     8u
+#define CK_ID_MAJOR_MASK      0x0000FF00u
+#define CK_ID_BLOCK_SHIFT     16u
+#define CK_ID_BLOCK_MASK      0xFFFF0000u
+#define CK_ID_BLOCK_VALUE     0x434Bu
 
 #define CK_NODE               0x004u
 #define CK_RING               0x008u

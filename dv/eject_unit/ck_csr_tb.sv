@@ -75,6 +75,9 @@ module ck_csr_tb;
     errors++;
   endtask
 
+  // Register map values
+  localparam logic [31:0] ID_VALUE = 32'h434B_0009;
+
   // APB MASTER
   task automatic apb_access(input logic [15:0] addr, input bit write, input logic [31:0] data,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
@@ -335,7 +338,7 @@ module ck_csr_tb;
     @(posedge clk);
 
     // reset values
-    rd_check(16'h000, 32'h434B_0100);
+    rd_check(16'h000, ID_VALUE);
     rd_check(16'h004, 32'h0);
     rd_check(16'h008, 32'h0001_0101);
     rd_check(16'h00C, 32'h0);
@@ -383,7 +386,7 @@ module ck_csr_tb;
 
     // read-only registers ignore writes without an error
     wr(16'h000, 32'h0);
-    rd_check(16'h000, 32'h434B_0100);
+    rd_check(16'h000, ID_VALUE);
     link_status[1] = '{partner_fresh: 1'b1, state: LINK_UP};
     link_status[5] = '{partner_fresh: 1'b0, state: LINK_TRAIN};
     rd_check(16'h020, 32'h0000_8000 | (32'h6 << 3));
@@ -548,7 +551,7 @@ module ck_csr_tb;
     rd_check(16'h004, 32'h001F_1F1F);
 
     // PADDR[1:0] ignored
-    rd_check(16'h003, 32'h434B_0100);
+    rd_check(16'h003, ID_VALUE);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

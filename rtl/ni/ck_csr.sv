@@ -57,7 +57,8 @@ module ck_csr
   localparam addr_t ADDR_SCONN = 16'h100;
   localparam addr_t ADDR_RCONN = 16'h300;
 
-  localparam word_t ID_VALUE = 32'h434B_0100;
+  localparam logic [15:0] BLOCK_ID = 16'h434B;
+  localparam word_t ID_VALUE = {BLOCK_ID, CK_RELEASE_MAJOR, CK_RELEASE_MINOR};
   localparam logic [MSG_LEN_W-1:0] EAGER_MAX_RESET = MSG_LEN_W'(4096);
 
   localparam int unsigned IRQ_SOURCES = 13;

@@ -91,6 +91,11 @@ package ck_pkg;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
 
+  // RELEASE
+  // Read back in the ID register. The block stays at 0.9 until its release is named.
+  localparam logic [7:0] CK_RELEASE_MAJOR = 8'd0;
+  localparam logic [7:0] CK_RELEASE_MINOR = 8'd9;
+
   // PORTS AND VCS
   typedef enum logic [PORT_W-1:0] {
     PORT_XP = 3'd0,
