@@ -1615,15 +1615,15 @@ cycle whose rising edge can change its group:
 - the allocators' idle counter and LOW flag in the same way,
 - the power events and the copy of the port states while a state changes, an event is high or a
   link reports a wake error,
-- the APB read data and error flag in the cycle before each access phase,
+- the first read stage and the error flag of the APB slave in the cycle that starts a transfer,
+  and its read data in the cycle after it when the transfer is a read,
 - configuration registers, connection tables, IRQ_STATUS, counters and event registers of
   ``ck_csr`` in the cycles of a write to them or of an event.
 
-The gates of ``ck_pwr``, of the APB read register, of the configuration registers, of IRQ_STATUS
-and of the event registers are also open during reset and in the first cycle after it, so those
-flops take their reset value even where reset has no falling edge. Counts, requests, events and
-register values are those of the same logic on the free clock. Only PREADY, the reset flag of
-``ck_pwr`` and the router event register of ``ck_csr`` (24 flops) stay on the free clock, because
+Every flop behind these gates has an asynchronous reset, so the gates stay closed during reset.
+Counts, requests, events and register values are those of the same logic on the free clock. Only
+the APB transfer state of ``ck_csr`` (two flops, which drive PREADY) and its router event
+register (24 flops) stay on the free clock. The transfer state must see PSEL in any cycle, and
 the router's events arrive too late in the cycle to form a gate enable.
 
 A port never stops its clocks with a flit, a credit or an ACK inside it. ``ck_pwr`` and ``ck_link``

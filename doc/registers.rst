@@ -1,6 +1,12 @@
 Registers are 32 bits wide at byte addresses on APB. ``PADDR[1:0]`` is ignored and bytes whose
-``PSTRB`` bit is clear are not written. The slave inserts no wait states once it is out of reset.
-Fields not listed read as zero and ignore writes. The reset value is zero unless given.
+``PSTRB`` bit is clear are not written. Fields not listed read as zero and ignore writes. The
+reset value is zero unless given.
+
+A write completes with no wait state and a read with exactly one, so PREADY is high in the first
+cycle of a write's access phase and in the second cycle of a read's. A read returns the value
+that the register holds in the cycle of its setup phase. An access that is offered while the
+block is in reset is taken in the first cycle after the internal release, which then stands for
+its setup phase (see Clock and reset in the interface specification).
 
 .. list-table::
    :header-rows: 1
@@ -112,7 +118,8 @@ ID holds the block identifier and the release number. The release is 0.9 (ID rea
 
 Counters are 32 bits, count one per event and wrap. Events are registered where they enter the
 register block, so an event that a unit signals in cycle t is counted, and sets its IRQ_STATUS
-bit, at the rising edge that ends cycle t + 1. A write to a counter clears it at the edge that
+bit, at the rising edge that ends cycle t + 1. A read whose setup phase is in cycle s therefore
+returns the events signalled up to cycle s - 2. A write to a counter clears it at the edge that
 ends the access phase, and an event counted at the same edge is added after the clear.
 
 PWR_STATUS and PWR_CNT are indexed by router port, so ports 6 and 7 are the host ports H0 and H1.

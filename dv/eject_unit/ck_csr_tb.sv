@@ -75,13 +75,25 @@ module ck_csr_tb;
     errors++;
   endtask
 
-  // Register map values
+  // Register map values, and the wait states of a read and of a write
   localparam logic [31:0] ID_VALUE = 32'h434B_0009;
+  localparam int unsigned READ_WAITS = 1;
+  localparam int unsigned WRITE_WAITS = 0;
+
+  // Rising edges since time zero, read before this edge's update by every process at the edge
+  int unsigned edge_count = 0;
+  int unsigned last_done_edge;  // edge that completed the last access
+  time release_time = '1;
+
+  always @(posedge clk) edge_count <= edge_count + 1;
 
   // APB MASTER
   task automatic apb_access(input logic [15:0] addr, input bit write, input logic [31:0] data,
                             input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
     int waited;
+    // An access that follows another in the same time step waits a cycle, because Verilator
+    // may apply the previous release after this setup.
+    if (release_time == $time) @(posedge clk);
     apb_req.paddr   <= addr;
     apb_req.pwrite  <= write;
     apb_req.pwdata  <= data;
@@ -95,11 +107,15 @@ module ck_csr_tb;
       @(posedge clk);
       waited++;
     end while (!apb_rsp.pready && waited < 20);
-    if (waited > 1) fail($sformatf("%0d wait states at %h", waited - 1, addr));
+    last_done_edge = edge_count;
+    if (!apb_rsp.pready) fail($sformatf("no PREADY at %h", addr));
+    else if (waited - 1 != (write ? WRITE_WAITS : READ_WAITS))
+      fail($sformatf("%0d wait states at %s %h", waited - 1, write ? "write" : "read", addr));
     rdata  = apb_rsp.prdata;
     slverr = apb_rsp.pslverr;
     apb_req.psel    <= 1'b0;
     apb_req.penable <= 1'b0;
+    release_time = $time;
   endtask
 
   task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF,
@@ -490,11 +506,13 @@ module ck_csr_tb;
 
     // an event signalled in the setup cycle of a clearing write reaches the counter and the
     // status bit in its access cycle, so it is counted after the clear and keeps the bit set
+    @(posedge clk);
     drop_pkt_pulse();
     wr(16'hB00 + 4 * 5, 32'h0);
     rd_check(16'hB00 + 4 * 5, 32'd1);
     wr(16'h024, 32'h0000_0080);
     rd_check(16'h024, 32'h0);
+    @(posedge clk);
     drop_pkt_pulse();
     wr(16'h024, 32'h0000_0080);
     rd_check(16'h024, 32'h0000_0080);
@@ -559,7 +577,7 @@ module ck_csr_tb;
   end
 
   initial begin
-    #($test$plusargs("test=first_cycle") ? 400000 : 20000);
+    #($test$plusargs("test=") ? 400000 : 20000);
     $display("%%Error: watchdog");
     $finish;
   end

@@ -79,17 +79,32 @@ module ck_csr
   endfunction
 
   // APB ACCESS
-  // PREADY rises one cycle after the reset release, and read data and the error flag are
-  // registered from the cycle before the access phase, so the slave has no wait states. The read
-  // register is clocked only in that cycle.
-  logic ready_q;
+  // A transfer starts when PSEL is seen in APB_IDLE, in its setup phase or, when the setup phase
+  // fell in reset, in its access phase. A write completes in the next cycle. A read registers
+  // each source's word in the first cycle and merges them into PRDATA in the second, so it
+  // completes one cycle later, with one wait state.
+  typedef enum logic [1:0] {
+    APB_IDLE   = 2'd0,
+    APB_SELECT = 2'd1,  // source words registered
+    APB_READ   = 2'd2,  // PREADY with read data
+    APB_WRITE  = 2'd3   // PREADY, the write lands at this edge
+  } apb_state_e;
+
+  apb_state_e state_q;
+  apb_state_e state_d;
+  logic start;
+  logic ready;
   logic access;
   logic write_en;
   logic [3:0] write_strb;
   addr_t addr;
   word_t wdata;
-  word_t read_word;
+  word_t local_word;
+  logic local_hit;
   logic read_hit;
+  word_t local_word_q;
+  word_t conn_word;
+  word_t count_word;
   word_t rdata_q;
   logic error_q;
 
@@ -98,16 +113,43 @@ module ck_csr
   assign unused_prot = ^apb_req.pprot;
   assign addr        = {apb_req.paddr[APB_ADDR_W-1:2], 2'b00};
   assign wdata       = apb_req.pwdata;
-  assign access      = apb_req.psel && apb_req.penable && ready_q;
-  assign write_en    = access && apb_req.pwrite && !error_q;
+  assign start       = state_q == APB_IDLE && apb_req.psel;
+  assign ready       = state_q == APB_READ || state_q == APB_WRITE;
+  assign access      = apb_req.psel && apb_req.penable && ready;
+  assign write_en    = access && state_q == APB_WRITE && !error_q;
   assign write_strb  = write_en ? apb_req.pstrb : '0;
 
-  logic setup;
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      APB_IDLE: begin
+        if (apb_req.psel) state_d = apb_req.pwrite ? APB_WRITE : APB_SELECT;
+      end
+      APB_SELECT: state_d = APB_READ;
+      APB_READ, APB_WRITE: state_d = APB_IDLE;
+      default: state_d = APB_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state_q <= APB_IDLE;
+    else state_q <= state_d;
+  end
+
+  // The first stage and the error flag are clocked in the cycle that starts a transfer, the read
+  // data in the cycle after it.
+  logic select_clk;
   logic read_clk;
   logic read_clk_en;
 
-  assign setup       = apb_req.psel && !access;
-  assign read_clk_en = setup;
+  assign read_clk_en = state_q == APB_SELECT;
+
+  ck_clock_gate u_select_gate (
+      .clk        (clk),
+      .enable     (start),
+      .test_enable(1'b0),
+      .gated_clk  (select_clk)
+  );
 
   ck_clock_gate u_read_gate (
       .clk        (clk),
@@ -116,26 +158,26 @@ module ck_csr
       .gated_clk  (read_clk)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ready_q <= 1'b0;
-    else ready_q <= 1'b1;
+  always_ff @(posedge select_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_word_q <= '0;
+      error_q      <= 1'b0;
+    end else begin
+      local_word_q <= local_hit ? local_word : '0;
+      error_q      <= !read_hit;
+    end
   end
 
   always_ff @(posedge read_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdata_q <= '0;
-      error_q <= 1'b0;
-    end else if (setup) begin
-      rdata_q <= read_hit && !apb_req.pwrite ? read_word : '0;
-      error_q <= !read_hit;
-    end
+    if (!rst_n) rdata_q <= '0;
+    else rdata_q <= local_word_q | conn_word | count_word;
   end
 
   always_comb begin
     apb_rsp         = '0;
-    apb_rsp.pready  = ready_q;
-    apb_rsp.prdata  = access ? rdata_q : '0;
-    apb_rsp.pslverr = access && error_q;
+    apb_rsp.pready  = ready;
+    apb_rsp.prdata  = state_q == APB_READ ? rdata_q : '0;
+    apb_rsp.pslverr = ready && error_q;
   end
 
   // DECODE
@@ -311,6 +353,8 @@ module ck_csr
   ) u_conn (
       .clk        (clk),
       .rst_n      (rst_n),
+      .read_load  (start),
+      .read_word  (conn_word),
       .wdata      (wdata),
       .write_strb (write_strb),
       .second_word(addr[2]),
@@ -323,9 +367,8 @@ module ck_csr
   );
 
   // EVENTS AND COUNTERS
-  logic  [IRQ_SOURCES-1:0] irq_pulse;
-  logic                    count_hit;
-  word_t                   count_word;
+  logic [IRQ_SOURCES-1:0] irq_pulse;
+  logic                   count_hit;
 
   ck_csr_count #(
       .IRQ_SOURCES(IRQ_SOURCES)
@@ -334,6 +377,7 @@ module ck_csr
       .rst_n     (rst_n),
       .addr      (addr),
       .write_strb(write_strb),
+      .read_load (start),
       .read_hit  (count_hit),
       .read_word (count_word),
       .link_evt  (link_evt),
@@ -375,54 +419,42 @@ module ck_csr
   end
 
   always_comb begin
-    read_hit  = 1'b1;
-    read_word = '0;
+    local_hit  = 1'b1;
+    local_word = '0;
     unique case (1'b1)
-      addr == ADDR_ID:          read_word = ID_VALUE;
-      sel_node:                 read_word = node_word;
-      sel_ring:                 read_word = ring_word;
-      sel_dateline:             read_word = dateline_word;
-      sel_mode:                 read_word = word_t'(adaptive_q);
-      sel_eager_max:            read_word = word_t'(eager_max_q);
-      sel_msg_timeout:          read_word = word_t'(msg_timeout_q);
-      sel_link_enable:          read_word = word_t'(link_enable_q);
-      addr == ADDR_LINK_STATUS: read_word = link_status_word;
-      sel_irq_status:           read_word = word_t'(irq_status_q);
-      sel_irq_enable:           read_word = word_t'(irq_enable_q);
-      sel_sconn_reset:          read_word = '0;
-      sel_rconn_reset:          read_word = '0;
-      sel_pwr_idle:             read_word = word_t'(pwr_idle_q);
-      addr == ADDR_PWR_STATUS:  read_word = pwr_status_word;
-      sconn_hit: begin
-        if (addr[2]) begin
-          read_word = {
-            12'd0,
-            sconn[sconn_index].gen,
-            3'd0,
-            sconn[sconn_index].window,
-            2'd0,
-            sconn[sconn_index].remote_conn
-          };
-        end else begin
-          read_word = {sconn[sconn_index].enable, 31'(pack_xyz(sconn[sconn_index].dst))};
-        end
-      end
-      rconn_hit: begin
-        if (addr[2]) begin
-          read_word = {18'd0, rconn[rconn_index].remote_conn, 4'd0, rconn[rconn_index].gen};
-        end else begin
-          read_word = {rconn[rconn_index].enable, 31'(pack_xyz(rconn[rconn_index].src))};
-        end
-      end
-      count_hit:                read_word = count_word;
-      default:                  read_hit = 1'b0;
+      addr == ADDR_ID:          local_word = ID_VALUE;
+      sel_node:                 local_word = node_word;
+      sel_ring:                 local_word = ring_word;
+      sel_dateline:             local_word = dateline_word;
+      sel_mode:                 local_word = word_t'(adaptive_q);
+      sel_eager_max:            local_word = word_t'(eager_max_q);
+      sel_msg_timeout:          local_word = word_t'(msg_timeout_q);
+      sel_link_enable:          local_word = word_t'(link_enable_q);
+      addr == ADDR_LINK_STATUS: local_word = link_status_word;
+      sel_irq_status:           local_word = word_t'(irq_status_q);
+      sel_irq_enable:           local_word = word_t'(irq_enable_q);
+      sel_sconn_reset:          local_word = '0;
+      sel_rconn_reset:          local_word = '0;
+      sel_pwr_idle:             local_word = word_t'(pwr_idle_q);
+      addr == ADDR_PWR_STATUS:  local_word = pwr_status_word;
+      default:                  local_hit = 1'b0;
     endcase
   end
 
+  assign read_hit = local_hit || sconn_hit || rconn_hit || count_hit;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_access_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(read_clk_en && setup));
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |-> apb_req.psel && apb_req.penable);
+  a_read_after_select :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == APB_READ |-> $past(
+      state_q == APB_SELECT
+  ));
+  a_transfer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q != APB_IDLE |-> $stable(
+      {apb_req.paddr, apb_req.pwrite}
+  ));
   a_error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_rsp.pslverr |-> access);
   a_ring_legal :

@@ -6,6 +6,9 @@ module ck_csr_conn
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    // REGISTER READ
+    input  logic                           read_load,    // first cycle of a transfer
+    output logic      [    APB_DATA_W-1:0] read_word,    // zero unless a table entry was read
     // REGISTER WRITE
     input  logic      [    APB_DATA_W-1:0] wdata,
     input  logic      [               3:0] write_strb,
@@ -140,6 +143,65 @@ module ck_csr_conn
       end
     end
   end
+
+  // READ
+  logic  read_clk;
+  word_t entry_word;
+  word_t read_word_q;
+
+  ck_clock_gate u_read_gate (
+      .clk        (clk),
+      .enable     (read_load),
+      .test_enable(1'b0),
+      .gated_clk  (read_clk)
+  );
+
+  always_comb begin
+    entry_word = '0;
+    if (sconn_hit) begin
+      if (second_word) begin
+        entry_word = {
+          12'd0,
+          sconn[sconn_index].gen,
+          3'd0,
+          sconn[sconn_index].window,
+          2'd0,
+          sconn[sconn_index].remote_conn
+        };
+      end else begin
+        entry_word = {
+          sconn[sconn_index].enable,
+          10'd0,
+          sconn[sconn_index].dst.z,
+          3'd0,
+          sconn[sconn_index].dst.y,
+          3'd0,
+          sconn[sconn_index].dst.x
+        };
+      end
+    end else if (rconn_hit) begin
+      if (second_word) begin
+        entry_word = {18'd0, rconn[rconn_index].remote_conn, 4'd0, rconn[rconn_index].gen};
+      end else begin
+        entry_word = {
+          rconn[rconn_index].enable,
+          10'd0,
+          rconn[rconn_index].src.z,
+          3'd0,
+          rconn[rconn_index].src.y,
+          3'd0,
+          rconn[rconn_index].src.x
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge read_clk or negedge rst_n) begin
+    if (!rst_n) read_word_q <= '0;
+    else read_word_q <= entry_word;
+  end
+
+  assign read_word = read_word_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

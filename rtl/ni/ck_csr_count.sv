@@ -9,8 +9,9 @@ module ck_csr_count
     // REGISTER ACCESS
     input  logic           [ APB_ADDR_W-1:0] addr,
     input  logic           [            3:0] write_strb,
+    input  logic                             read_load,   // first cycle of a transfer
     output logic                             read_hit,
-    output logic           [ APB_DATA_W-1:0] read_word,
+    output logic           [ APB_DATA_W-1:0] read_word,   // counter read a cycle earlier, or zero
     // EVENTS
     input  ck_link_evt_t   [  NUM_LINKS-1:0] link_evt,
     input  ck_router_evt_t [  NUM_PORTS-1:0] router_evt,
@@ -337,17 +338,37 @@ module ck_csr_count
   end
 
   // READ
-  always_comb begin
-    read_hit  = 1'b1;
-    read_word = '0;
-    unique case (1'b1)
-      link_cnt_hit: read_word = link_count[link_index][link_cnt_index];
-      port_cnt_hit: read_word = port_count[port_index][port_cnt_index];
-      ni_cnt_hit:   read_word = ni_count[ni_cnt_index];
-      pwr_cnt_hit:  read_word = pwr_count[pwr_index][pwr_cnt_index];
-      default:      read_hit = 1'b0;
-    endcase
+  // Each group's word is registered next to its counters, and the groups are merged by an OR in
+  // the next cycle, so the selection from 109 counters does not cross the unit in one cycle.
+  logic  read_clk;
+  word_t link_word_q;
+  word_t port_word_q;
+  word_t ni_word_q;
+  word_t pwr_word_q;
+
+  ck_clock_gate u_read_gate (
+      .clk        (clk),
+      .enable     (read_load),
+      .test_enable(1'b0),
+      .gated_clk  (read_clk)
+  );
+
+  always_ff @(posedge read_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_word_q <= '0;
+      port_word_q <= '0;
+      ni_word_q   <= '0;
+      pwr_word_q  <= '0;
+    end else begin
+      link_word_q <= link_cnt_hit ? link_count[link_index][link_cnt_index] : '0;
+      port_word_q <= port_cnt_hit ? port_count[port_index][port_cnt_index] : '0;
+      ni_word_q   <= ni_cnt_hit ? ni_count[ni_cnt_index] : '0;
+      pwr_word_q  <= pwr_cnt_hit ? pwr_count[pwr_index][pwr_cnt_index] : '0;
+    end
   end
+
+  assign read_hit  = link_cnt_hit || port_cnt_hit || ni_cnt_hit || pwr_cnt_hit;
+  assign read_word = link_word_q | port_word_q | ni_word_q | pwr_word_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
