@@ -116,11 +116,13 @@ its setup phase (see Clock and reset in the interface specification).
 ID holds the block identifier and the release number. The release is 0.9 (ID reads
 0x434B_0009) until release 1.0 is named, which will read 0x434B_0100.
 
-Counters are 32 bits, count one per event and wrap. Events are registered where they enter the
-register block, so an event that a unit signals in cycle t is counted, and sets its IRQ_STATUS
-bit, at the rising edge that ends cycle t + 1. A read whose setup phase is in cycle s therefore
-returns the events signalled up to cycle s - 2. A write to a counter clears it at the edge that
-ends the access phase, and an event counted at the same edge is added after the clear.
+Counters are 32 bits and wrap. Each adds one per event, except ``drop_pkt``, which ``ck_eject``
+signals as the number of packets dropped in the cycle (0 to 3) and which adds that number.
+Events are registered where they enter the register block, so an event that a unit signals in
+cycle t is counted, and sets its IRQ_STATUS bit, at the rising edge that ends cycle t + 1. A read
+whose setup phase is in cycle s therefore returns the events signalled up to cycle s - 2. A write
+to a counter clears it at the edge that ends the access phase, and an event counted at the same
+edge is added after the clear.
 
 PWR_STATUS and PWR_CNT are indexed by router port, so ports 6 and 7 are the host ports H0 and H1.
 A port signals ``lp_entry`` in the cycle after it reaches state LOW and ``wake`` in the cycle

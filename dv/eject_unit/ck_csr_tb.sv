@@ -316,6 +316,113 @@ module ck_csr_tb;
       fail($sformatf("only %0d addresses held a value before the reset in traffic", nonzero));
   endtask
 
+  // DROP COUNTS
+  // drop_pkt carries up to three packets a cycle. The bench keeps what it drove at each edge. An
+  // event driven at edge e is counted at edge e + 2, a read completing at edge a returns the
+  // events driven up to edge a - 5, and a clearing write completing at edge a keeps those
+  // driven from edge a - 2 on.
+  localparam int unsigned DROP_EDGES = 1 << 16;
+  localparam logic [15:0] DROP_CNT = 16'hB00 + 16'(4 * 5);
+  localparam logic [31:0] DROP_IRQ = 32'h0000_0080;
+  byte unsigned drops_at[DROP_EDGES];
+  bit drops_on = 0;
+  int drop_mode = 0;  // 0 random 0 to 3, 1 random 2 or 3, 2 always 3
+
+  task automatic drive_drops();
+    forever begin
+      @(posedge clk);
+      if (drops_on) begin
+        logic [1:0] count;
+        unique case (drop_mode)
+          0: count = 2'($urandom_range(3, 0));
+          1: count = 2'($urandom_range(3, 2));
+          default: count = 2'd3;
+        endcase
+        eject_evt.drop_pkt <= count;
+        drops_at[edge_count] = 8'(count);
+      end else begin
+        eject_evt.drop_pkt <= 2'd0;
+      end
+    end
+  endtask
+
+  function automatic logic [31:0] drops_between(input int unsigned first, input int unsigned last);
+    logic [31:0] total = 0;
+    for (int unsigned e = first; e <= last && e < DROP_EDGES; e++) total += 32'(drops_at[e]);
+    return total;
+  endfunction
+
+  task automatic test_drop_count();
+    logic [31:0] data;
+    bit slverr;
+    int unsigned cleared_from;
+    int unsigned reads;
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    wr(16'h028, DROP_IRQ);
+
+    // Two, then three, in a single cycle
+    for (int count = 2; count <= 3; count++) begin
+      wr(DROP_CNT, 32'h0);
+      cleared_from = last_done_edge - 2;
+      @(posedge clk);
+      eject_evt.drop_pkt <= 2'(count);
+      drops_at[edge_count] = 8'(count);
+      @(posedge clk);
+      eject_evt.drop_pkt <= 2'd0;
+      repeat (3) @(posedge clk);
+      if (!irq) fail($sformatf("no interrupt after %0d drops in one cycle", count));
+      rd_check(DROP_CNT, drops_between(cleared_from, edge_count));
+      rd_check(DROP_CNT, 32'(count));
+      rd_check(16'h024, DROP_IRQ);
+      wr(16'h024, DROP_IRQ);
+      rd_check(16'h024, 32'h0);
+    end
+
+    // Every cycle for a while, at each mode, with reads, clears and interrupt clears inside
+    fork
+      drive_drops();
+    join_none
+    for (int mode = 2; mode >= 0; mode--) begin
+      wr(DROP_CNT, 32'h0);
+      cleared_from = last_done_edge - 2;
+      drop_mode = mode;
+      drops_on  = 1;
+      reads = 0;
+      for (int k = 0; k < 60; k++) begin
+        int unsigned choice;
+        choice = $urandom_range(9, 0);
+        repeat ($urandom_range(6, 0)) @(posedge clk);
+        if (choice == 0) begin
+          wr(DROP_CNT, 32'h0);
+          cleared_from = last_done_edge - 2;
+        end else if (choice == 1) begin
+          // The drop counted at the clearing edge keeps the bit set.
+          wr(16'h024, DROP_IRQ);
+          @(negedge clk);
+          if (!irq && drop_mode != 0) fail("interrupt cleared with drops in every cycle");
+        end else begin
+          apb_access(DROP_CNT, 1'b0, '0, '0, data, slverr);
+          reads++;
+          if (data !== drops_between(cleared_from, last_done_edge - 5))
+            fail($sformatf("mode %0d: drop count %0d, expected %0d", mode, data,
+                           drops_between(cleared_from, last_done_edge - 5)));
+        end
+      end
+      drops_on = 0;
+      repeat (4) @(posedge clk);
+      rd_check(DROP_CNT, drops_between(cleared_from, edge_count));
+      if (!irq) fail($sformatf("mode %0d: no interrupt after the drops", mode));
+      wr(16'h024, DROP_IRQ);
+      rd_check(16'h024, 32'h0);
+      $display("mode %0d: %0d reads, %0d drops since the last clear", mode, reads,
+               drops_between(cleared_from, edge_count));
+    end
+    if (edge_count >= DROP_EDGES) fail("drop test ran past the recorded edges");
+  endtask
+
   string test_name;
 
   initial begin
@@ -332,8 +439,9 @@ module ck_csr_tb;
     #0;
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
-    if (test_name == "first_cycle") begin
-      test_first_cycle();
+    if (test_name == "first_cycle" || test_name == "drop_count") begin
+      if (test_name == "first_cycle") test_first_cycle();
+      else test_drop_count();
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED with %0d errors", errors);
       $finish;
