@@ -6,7 +6,8 @@ module ck_apb_host
     parameter type apb_rsp_t = ck_apb_rsp_t,
     parameter int unsigned NODE = 0,
     parameter int unsigned TIMEOUT = 2000,
-    parameter int unsigned SETTLE = 8  // edges after rst_n rises from which no wait state is allowed
+    parameter int unsigned SETTLE = 8,  // edges after rst_n rises from which the wait states are fixed
+    parameter int unsigned READ_WAITS = 1  // wait states of every read once settled, none on writes
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -92,7 +93,8 @@ module ck_apb_host
                                            input bit settled);
     wait_states = waits;
     total_wait_states += waits;
-    if (settled && waits != 0) fail($sformatf("%0d wait states at %h", waits, addr));
+    if (settled && waits != (write ? 0 : READ_WAITS))
+      fail($sformatf("%0d wait states on a %s at %h", waits, write ? "write" : "read", addr));
     if ($isunknown(slverr)) fail($sformatf("PSLVERR unknown at %h", addr));
     if (!write && !$isunknown(slverr) && slverr && rdata !== '0)
       fail($sformatf("read at %h with PSLVERR returns %h", addr, rdata));

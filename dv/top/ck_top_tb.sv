@@ -34,7 +34,7 @@ module ck_top_tb;
   localparam int unsigned PWR_CNT_ENTRY = 0;
   localparam int unsigned PWR_CNT_WAKE = 1;
   localparam int unsigned PWR_CNT_WAKE_ERROR = 2;
-  localparam logic [31:0] ID_VALUE = 32'h434B_0100;
+  localparam logic [31:0] ID_VALUE = 32'h434B_0009;
   localparam int unsigned NI_CMD_ERROR = 0;
   localparam int unsigned NI_READ_ERROR = 2;
   localparam int unsigned NI_TX_TIMEOUT = 3;

@@ -33,7 +33,7 @@ package ck_torus_pkg;
   localparam logic [15:0] REG_PORT_CNT = 16'hA00;
   localparam logic [15:0] REG_NI_CNT = 16'hB00;
   localparam logic [15:0] REG_PWR_CNT = 16'hC00;
-  localparam logic [31:0] ID_VALUE = 32'h434B_0100;
+  localparam logic [31:0] ID_VALUE = 32'h434B_0009;
   localparam int unsigned NI_DROP_PKT = 5;
   localparam int unsigned NI_NACK_SENT = 6;
   localparam int unsigned NI_SEQ_GAP = 8;
