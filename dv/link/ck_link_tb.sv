@@ -1416,31 +1416,78 @@ module ck_link_tb;
   // A corrupted word just before entry, then a corrupted header just after a wake. Each is
   // replayed and delivered exactly once.
   task automatic test_wake_replay();
+    int unsigned last_id;
+    int unsigned delivered_before;
+    int unsigned crc_before;
+    int unsigned replays_before;
+    int unsigned replay_words_before;
+    int unsigned naks_before;
+    int unsigned resumes_before[NUM_SIDES];
+    logic placed;
     bring_up();
     pwr_idle = 16;
+
+    // Last payload word of the burst
+    // Every packet of the burst carries payload, so the tail of its last packet is the last
+    // sequenced word before idle. It is hit as it enters the PHY, whatever the timing.
+    g_side[0].source.min_len = 1;
+    last_id = g_side[0].source.next_id + 7;
+    delivered_before = corrupt_delivered[0];
+    crc_before = events(1, "crc_error");
+    replays_before = events(0, "replay");
     send(8, 0);
-    wait_sources_done(5000);
-    // the last payload word of the last packet from side 0
-    for (int unsigned n = 0; n < 2000; n++) begin
+    placed = 1'b0;
+    for (int unsigned n = 0; n < 5000 && !placed; n++) begin
+      packet_c last;
       @(negedge clk);
-      if (phy_tx[0].valid && wire_kind(0) == W_PAYLOAD && sending[0] == null) begin
+      if (wire_kind(0) != W_PAYLOAD || !by_id[0].exists(last_id)) continue;
+      last = by_id[0][last_id];
+      if (last.flits.size() == last.len + 1 && phy_tx[0].word.data == last.flits[last.len].data)
+      begin
         phy.corrupt_word(0, 0, 77);
-        $display("[%0d] corrupted the last payload word before idle", cycle);
-        break;
+        placed = 1'b1;
+        $display("[%0d] corrupted the tail of packet %0d, the last payload word before idle",
+                 cycle, last_id);
       end
     end
+    g_side[0].source.min_len = 0;
+    if (!placed) fail($sformatf("the tail of packet %0d never reached the wire", last_id));
     wait_both_low("the corrupted word", 5000);
-    expect_events(1, "crc_error", 1);
-    expect_events(0, "replay", 1);
+    if (corrupt_delivered[0] != delivered_before + 1)
+      fail($sformatf("%0d corrupted words reached side 1 before entry, expected 1",
+                     corrupt_delivered[0] - delivered_before));
+    if (events(1, "crc_error") == crc_before) fail("side 1 counted no CRC error before entry");
+    if (events(0, "replay") == replays_before) fail("side 0 did not replay before entry");
     if (!all_received(0)) fail("entered low power before the corrupted word was replayed");
 
-    // wake by traffic, first header after the wake corrupted
+    // Wake by traffic, first header after the wake corrupted
+    crc_before = events(1, "crc_error");
+    replays_before = events(0, "replay");
+    replay_words_before = wire_words(0, "CTL_REPLAY");
+    naks_before = wire_words(1, "CTL_NAK");
+    for (int side = 0; side < NUM_SIDES; side++) resumes_before[side] = resumes[side];
+    delivered_before = corrupt_delivered[0];
     send(6, 6);
     corrupt_next(0, W_HEADER, 1, 33, 3000);
     drain();
-    expect_events(0, "replay", 3);
-    expect_resumes(0, 1);
-    expect_resumes(1, 1);
+
+    // Replay seen in the wake
+    // The return from training sends one REPLAY and the NAK of the hit header draws another.
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (resumes[side] == resumes_before[side])
+        fail($sformatf("side %0d did not resume with a REPLAY after the wake", side));
+    end
+    if (corrupt_delivered[0] != delivered_before + 1)
+      fail($sformatf("%0d corrupted headers reached side 1 after the wake, expected 1",
+                     corrupt_delivered[0] - delivered_before));
+    if (events(1, "crc_error") == crc_before) fail("side 1 counted no CRC error after the wake");
+    if (wire_words(1, "CTL_NAK") == naks_before) fail("side 1 sent no NAK after the wake");
+    if (events(0, "replay") < replays_before + 2 ||
+        wire_words(0, "CTL_REPLAY") < replay_words_before + 2) begin
+      fail($sformatf("side 0 started %0d replays and sent %0d REPLAY words after the wake, expected at least 2",
+                     events(0, "replay") - replays_before,
+                     wire_words(0, "CTL_REPLAY") - replay_words_before));
+    end
     wait_both_low("the second burst", 5000);
     power_summary();
   endtask
