@@ -1038,6 +1038,7 @@ module ck_link_tb;
       end
       if (wire_words(1 - dir, "CTL_NAK") == 0) fail($sformatf("side %0d sent no NAK", 1 - dir));
     end
+    for (int side = 0; side < NUM_SIDES; side++) expect_events(side, "retrain", 1);
   endtask
 
   // A NAK that never arrives, so the receiver has to repeat it.
@@ -1110,6 +1111,7 @@ module ck_link_tb;
       @(negedge clk);
     end
     $display("[%0d] hit %0d TRAIN words of side 0", cycle, hit);
+    if (hit == 0) fail("no TRAIN word of side 0 was hit");
     wait_up("training words hit");
     send(20, 20);
     drain();
@@ -1125,6 +1127,7 @@ module ck_link_tb;
     reset_side(1, 12);
     $display("[%0d] side 1 reset released", cycle);
     for (int unsigned n = 0; n < UP_TIMEOUT && !link_up[1]; n++) @(negedge clk);
+    if (!link_up[1]) fail($sformatf("side 1 not up %0d cycles after its reset", UP_TIMEOUT));
     $display("[%0d] side 1 up, corrupting its next word", cycle);
     phy.corrupt_word(1, 0, 9);
     repeat (6) @(negedge clk);
@@ -1145,6 +1148,14 @@ module ck_link_tb;
     phy.drop_words(1, 1000000);
     repeat (300) @(negedge clk);
     phy.drop_words(1, 0);
+    begin
+      int unsigned owed;
+      owed = 0;
+      for (int unsigned v = 0; v < NUM_VCS; v++) owed += g_side[0].source.owed[v];
+      $display("[%0d] %0d words of side 1 lost, %0d credits of side 0 owed", cycle,
+               phy.dropped_count[1], owed);
+      if (owed == 0) fail("no credit of side 0 was owed after the carriers were lost");
+    end
     credit_settle = KEEPALIVE_SETTLE;
     drain();
   endtask
@@ -1210,6 +1221,7 @@ module ck_link_tb;
     phy.drop_lock(0, 30);
     repeat (200) @(negedge clk);
     wait_up("loss of sync");
+    expect_events(1, "retrain", 1);
     repeat (1000) @(negedge clk);
     send(10, 10);
     drain();
@@ -1400,14 +1412,33 @@ module ck_link_tb;
     send(3, 0);
     wait_sources_done(3000);
     for (int unsigned n = 0; n < 3000 && g_side[1].sink.total_held() != 3; n++) @(negedge clk);
+    if (g_side[1].sink.total_held() != 3)
+      fail($sformatf("side 1 holds %0d packets before the forced entry, expected 3",
+                     g_side[1].sink.total_held()));
+    // Hold both requests low until both links are idle. A request made while the last payload
+    // word is still on its way is refused by that word, and a refused side asks again only after
+    // its request has been low for a cycle.
     for (int side = 0; side < NUM_SIDES; side++) begin
-      override_value[side] = '{request: 1'b1, wake: 1'b0, ram_sleep: 1'b0};
+      override_value[side] = '{request: 1'b0, wake: 1'b0, ram_sleep: 1'b0};
       override_ctl[side] = 1'b1;
     end
+    begin
+      logic both_idle;
+      both_idle = 1'b0;
+      for (int unsigned n = 0; n < 150 && !both_idle; n++) begin
+        @(negedge clk);
+        both_idle = n > 0 && pwr[0].idle && pwr[1].idle && pwr[0].state == PWR_ON &&
+            pwr[1].state == PWR_ON;
+      end
+      if (!both_idle) fail("links not idle with the packets held");
+    end
+    for (int side = 0; side < NUM_SIDES; side++) override_value[side].request = 1'b1;
     for (int unsigned n = 0; n < 400 && !both_low(); n++) @(negedge clk);
     for (int side = 0; side < NUM_SIDES; side++) override_ctl[side] = 1'b0;
-    $display("[%0d] entry forced with 3 packets held: states %s %s", cycle, pwr[0].state.name(),
-             pwr[1].state.name());
+    $display("[%0d] entry forced with %0d packets held: states %s %s", cycle,
+             g_side[1].sink.total_held(), pwr[0].state.name(), pwr[1].state.name());
+    if (!both_low() || g_side[1].sink.total_held() == 0)
+      fail("the forced entry did not reach low power with a credit return outstanding");
     drain();
     power_summary();
     if (entries[0] < 2 || entries[1] < 2) fail("fewer than two low-power entries on a side");
@@ -1495,12 +1526,15 @@ module ck_link_tb;
   // Credits riding in words that are hit: a CARRIER just before entry, an LP_REQ and an LP_ACK.
   // The credits come with a later word, neither lost nor counted twice.
   task automatic test_lp_crc_credit();
+    int unsigned crc_before;
     bring_up();
     pwr_idle = 16;
     sink_delay(1, 30, 40);
+    crc_before = crc_total();
     send(6, 0);
     corrupt_next(1, W_CARRIER, 1, 210, 3000);
     wait_both_low("a hit carrier", 5000);
+    expect_crc_since(crc_before, "the hit carrier");
     send(3, 3);
     drain();
     wait_sources_done(100);
@@ -1509,18 +1543,30 @@ module ck_link_tb;
     begin
       int unsigned refused_before;
       refused_before = refusals[0] + refusals[1];
+      crc_before = crc_total();
       corrupt_lp(W_OTHER_CTL, 1, 220);
       wait_both_low("a hit LP word", 6000);
+      expect_crc_since(crc_before, "the hit LP word");
       $display("refusals after the hit LP word: %0d", refusals[0] + refusals[1] - refused_before);
     end
     send(2, 2);
     drain();
     wait_both_low("the last burst", 6000);
     send(2, 2);
+    crc_before = crc_total();
     corrupt_lp_kind(CTL_LP_ACK, 230, 6000);
     drain();
     wait_both_low("a hit LP_ACK", 6000);
+    expect_crc_since(crc_before, "the hit LP_ACK");
     power_summary();
+  endtask
+
+  function automatic int unsigned crc_total();
+    return events(0, "crc_error") + events(1, "crc_error");
+  endfunction
+
+  task automatic expect_crc_since(input int unsigned earlier, input string what);
+    if (crc_total() == earlier) fail($sformatf("no CRC error counted for %s", what));
   endtask
 
   // Hits the next low-power control word either side sends.
@@ -1645,10 +1691,21 @@ module ck_link_tb;
       requests_before = wire_words(0, "CTL_LP_REQ");
       do @(posedge clk);
       while (int'(idle_count[0]) < int'(idle_limit()) + offset && pwr[0].state == PWR_ON);
+      // Past the expiry the handshake may already run, which the later offsets allow
+      if (pwr[0].state == PWR_ON && int'(idle_count[0]) != int'(idle_limit()) + offset)
+        fail($sformatf("offset %0d: traffic at idle count %0d, expiry at %0d", offset,
+                       idle_count[0], idle_limit()));
+      if (offset <= 0 && pwr[0].state != PWR_ON)
+        fail($sformatf("offset %0d: side 0 left ON before its count expired", offset));
       send(1, 0);
-      for (int unsigned n = 0; n < 2000; n++) begin
-        @(negedge clk);
-        if (wire_kind(0) == W_HEADER) break;
+      begin
+        logic header_seen;
+        header_seen = 1'b0;
+        for (int unsigned n = 0; n < 2000 && !header_seen; n++) begin
+          @(negedge clk);
+          header_seen = wire_kind(0) == W_HEADER;
+        end
+        if (!header_seen) fail($sformatf("offset %0d: no header within 2,000 cycles", offset));
       end
       if (offset <= 0 && wire_words(0, "CTL_LP_REQ") != requests_before) begin
         fail($sformatf("side 0 sent LP_REQ although its traffic came %0d cycles before the count expired",
