@@ -432,6 +432,29 @@ module ck_link_unit_tb;
     corrupt_at[side] = seq_words[side] + nth;
   endtask
 
+  // The link must leave up and come back, well inside the bring-up time.
+  task automatic wait_retrain(input int unsigned side, input int unsigned earlier,
+                              input string what);
+    int unsigned waited;
+    waited = 0;
+    while (evt_count[side][4] == earlier && waited < 3000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (evt_count[side][4] == earlier) begin
+      $error("side %0d did not retrain after %s", side, what);
+      errors++;
+    end
+    wait_up(5000, what);
+  endtask
+
+  task automatic expect_corrupted(input int unsigned side, input string what);
+    if (corrupt_at[side] != 0) begin
+      $error("side %0d: the word to corrupt %s was never sent", side, what);
+      errors++;
+    end
+  endtask
+
   // lp_req may rise only while phy_tx is idle, also for the wake probe of a training link.
   logic        [NUM_SIDES-1:0] lp_req_q;
   int unsigned                 probes   [NUM_SIDES];
@@ -824,6 +847,7 @@ module ck_link_unit_tb;
         arm_corruption(0, 1);
         to_send[0] = 1;
         wait_drained(100_000);
+        expect_corrupted(0, "after the wake");
         if (replays[0] == 0 || crc_errors[1] == 0) begin
           $error("no replay after the word corrupted after the wake");
           errors++;
@@ -832,6 +856,7 @@ module ck_link_unit_tb;
         arm_corruption(0, MAX_PKT_FLITS);
         to_send[0] = 1;
         wait_drained(100_000);
+        expect_corrupted(0, "before the entry");
         wait_state(PWR_LOW, 20_000, "third entry");
         if (replays[0] < 2 || crc_errors[1] < 2) begin
           $error("no replay of the word corrupted before the entry");
@@ -910,11 +935,14 @@ module ck_link_unit_tb;
         int unsigned retrains_before[NUM_SIDES];
         int unsigned entries_before [NUM_SIDES];
         int unsigned both_entered;
+        int unsigned crossed;
+        bit          request_seen;
         manual  = '{1'b1, 1'b1};
         to_send = '{10, 10};
         wait_drained(100_000);
         entry_delay  = 60;
         both_entered = 0;
+        crossed      = 0;
         for (int delay = 16; delay <= 32; delay++) begin
           for (int lag = 0; lag <= 7; lag++) begin
             for (int side = 0; side < NUM_SIDES; side++) begin
@@ -927,12 +955,14 @@ module ck_link_unit_tb;
             manual_ctl[1].request = 1'b1;
             wait_cycles(1);
             manual_ctl[1].request = 1'b0;
-            for (int n = 0; n < 200; n++) begin
+            request_seen = 1'b0;
+            for (int n = 0; n < 200 && !request_seen; n++) begin
               ck_ctl_word_t word;
               @(negedge clk);
               word = ck_ctl_word_t'(phy_rx[0].word.data);
-              if (phy_rx[0].valid && word.ctl == CTL_LP_REQ) break;
+              request_seen = phy_rx[0].valid && word.ctl == CTL_LP_REQ;
             end
+            if (request_seen) crossed++;
             wait_cycles(lag);
             manual_ctl[0].wake = 1'b1;
             wait_cycles(1500);
@@ -954,6 +984,11 @@ module ck_link_unit_tb;
           end
         end
         $display("rounds in which both sides entered: %0d of %0d", both_entered, 17 * 8);
+        $display("rounds in which side 0 received side 1's LP_REQ: %0d of %0d", crossed, 17 * 8);
+        if (crossed == 0) begin
+          $error("side 1's LP_REQ never reached side 0, so no demand met it");
+          errors++;
+        end
         final_traffic(20);
       end
       // Lock at side 0 drops just after its LP_REQ left while side 1 refuses, so side 0 sleeps
@@ -993,22 +1028,32 @@ module ck_link_unit_tb;
         wait_drained(300_000);
         check_all_delivered();
       end
+      // Each fault waits for the link to be up first, or one that falls in the quiet time after
+      // reset would have no effect.
       "disable": begin
         to_send = '{packets, packets};
+        wait_up(5000, "bring-up");
         for (int k = 0; k < 4; k++) begin
+          int unsigned retrains_before;
+          retrains_before = evt_count[1-k%2][4];
           wait_cycles($urandom_range(3000, 500));
           enable[k%2] = 1'b0;
           wait_cycles($urandom_range(300, 1));
           enable[k%2] = 1'b1;
+          wait_retrain(1 - k % 2, retrains_before, "its partner was disabled");
         end
         wait_drained(300_000);
         check_all_delivered();
       end
       "lock": begin
         to_send = '{packets, packets};
+        wait_up(5000, "bring-up");
         for (int k = 0; k < 4; k++) begin
+          int unsigned retrains_before;
+          retrains_before = evt_count[1-k%2][4];
           wait_cycles($urandom_range(3000, 500));
           u_phy.drop_lock(k % 2, $urandom_range(50, 5));
+          wait_retrain(1 - k % 2, retrains_before, "it lost lock");
         end
         wait_drained(300_000);
         check_all_delivered();
@@ -1020,6 +1065,7 @@ module ck_link_unit_tb;
           u_phy.set_error_rate(1, 300);
         end
         to_send = '{packets, packets};
+        wait_up(5000, "bring-up");
         for (int k = 0; k < 3; k++) begin
           int unsigned side;
           wait_cycles($urandom_range(3000, 800));
@@ -1033,6 +1079,15 @@ module ck_link_unit_tb;
           enable[side] = 1'b1;
         end
         wait_drained(300_000);
+        // The first bring-up counts one on each side. A reset in the quiet time of the other
+        // side's reset makes both sides fresh, which counts one on each side as well.
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          if (evt_count[side][2] < 2) begin
+            $error("side %0d acted on %0d fresh partners, expected at least 2", side,
+                   evt_count[side][2]);
+            errors++;
+          end
+        end
       end
       default: begin
         $error("unknown test %s", test);
