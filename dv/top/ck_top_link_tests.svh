@@ -80,6 +80,11 @@
     end
   endfunction
 
+  function automatic int unsigned hits_pending();
+    return u_phy_plus.corruptions[0].size() + u_phy_plus.corruptions[1].size() +
+        u_phy_minus.corruptions[0].size() + u_phy_minus.corruptions[1].size();
+  endfunction
+
   function automatic longint unsigned injected_total();
     return u_phy_plus.error_count[0] + u_phy_plus.error_count[1] + u_phy_minus.error_count[0] +
         u_phy_minus.error_count[1];
@@ -518,7 +523,11 @@
   task automatic wake_round(input int n);
     int              l;
     longint unsigned start;
+    longint unsigned hits_before;
+    longint unsigned recoveries_before;
     l = n == 0 ? int'(PORT_XP) : int'(PORT_XM);
+    hits_before = wake_hits.sum();
+    recoveries_before = recoveries.sum();
     wake_hit_armed = '{default: 1};
     void'(send(n, 0, 256));
     start = cycle;
@@ -537,6 +546,11 @@
       end
     end
     wait_finished(60000);
+
+    if (recoveries.sum() == recoveries_before)
+      fail($sformatf("wake of node %0d: no link recovered", n));
+    if (wake_hits.sum() == hits_before)
+      fail($sformatf("wake of node %0d: no word after the wake was chosen for a hit", n));
   endtask
 
   task automatic test_link_wake();
@@ -571,6 +585,8 @@
     end
     if (wake_hits.sum() == 0) fail("no word after a wake was hit");
     if (recoveries.sum() == 0) fail("no link recovered from a wake");
+    // A hit chosen a few words ahead waits for them, and the settling time sends keepalives.
+    if (hits_pending() != 0) fail($sformatf("%0d chosen hits never reached the wire", hits_pending()));
     if (!backpressure && command_checks == 0) fail("no command was checked after a wake");
   endtask
 
