@@ -967,7 +967,10 @@ module ck_link_tb;
   endtask
 
   task automatic test_partner_reset(input int unsigned side);
+    int unsigned acted_before;
     bring_up();
+    // The first bring-up is an action on a fresh partner on both sides
+    acted_before = events(1 - side, "partner_reset");
     send(60, 60);
     wait_mid_packet(side, 2000);
     wait_mid_packet(1 - side, 2000);
@@ -977,7 +980,7 @@ module ck_link_tb;
     wait_up("partner reset");
     send(60, 60);
     drain();
-    expect_events(1 - side, "partner_reset", 1);
+    expect_events(1 - side, "partner_reset", acted_before + 1);
     $display("partner reset of side %0d: lost %0d and %0d, filled %0d and %0d", side, lost[0],
              lost[1], filled[0], filled[1]);
   endtask
@@ -1121,7 +1124,9 @@ module ck_link_tb;
   // again within a round trip. Side 0 must take the second reset as a new one, so nothing it
   // holds for replay reaches the new side 1 twice.
   task automatic test_reset_twice();
+    int unsigned acted_before;
     bring_up();
+    acted_before = events(0, "partner_reset");
     send(200, 200);
     wait_mid_packet(0, 2000);
     reset_side(1, 12);
@@ -1136,7 +1141,7 @@ module ck_link_tb;
     wait_up("second reset");
     $display("[%0d] both up", cycle);
     drain();
-    expect_events(0, "partner_reset", 2);
+    expect_events(0, "partner_reset", acted_before + 2);
   endtask
 
   // Credit carriers lost on the wire without a loss of lock, after the last packet. Nothing
