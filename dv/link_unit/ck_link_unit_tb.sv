@@ -795,17 +795,20 @@ module ck_link_unit_tb;
       // Side 1 is reset while both sides sleep. Its PHY wakes with the reset, side 0 sees
       // wake_det, and the bring-up acts on the fresh partner.
       "lp_partner_reset": begin
+        int unsigned acted_before;
         pwr_cfg.idle = 16'd64;
         to_send = '{20, 20};
         wait_drained(100_000);
         wait_state(PWR_LOW, 20_000, "entry");
         wait_cycles(100);
+        // The first bring-up already counts one action on a fresh partner
+        acted_before = evt_count[0][2];
         rst_n[1] = 1'b0;
         epoch[1]++;
         wait_cycles(5);
         rst_n[1] = 1'b1;
         wait_up(10_000, "after the reset");
-        if (evt_count[0][2] == 0) begin
+        if (evt_count[0][2] == acted_before) begin
           $error("side 0 did not act on the reset partner");
           errors++;
         end
