@@ -967,7 +967,10 @@ module ck_link_tb;
   endtask
 
   task automatic test_partner_reset(input int unsigned side);
+    int unsigned acted_before;
     bring_up();
+    // The first bring-up is an action on a fresh partner on both sides
+    acted_before = events(1 - side, "partner_reset");
     send(60, 60);
     wait_mid_packet(side, 2000);
     wait_mid_packet(1 - side, 2000);
@@ -977,7 +980,7 @@ module ck_link_tb;
     wait_up("partner reset");
     send(60, 60);
     drain();
-    expect_events(1 - side, "partner_reset", 1);
+    expect_events(1 - side, "partner_reset", acted_before + 1);
     $display("partner reset of side %0d: lost %0d and %0d, filled %0d and %0d", side, lost[0],
              lost[1], filled[0], filled[1]);
   endtask
@@ -1038,6 +1041,7 @@ module ck_link_tb;
       end
       if (wire_words(1 - dir, "CTL_NAK") == 0) fail($sformatf("side %0d sent no NAK", 1 - dir));
     end
+    for (int side = 0; side < NUM_SIDES; side++) expect_events(side, "retrain", 1);
   endtask
 
   // A NAK that never arrives, so the receiver has to repeat it.
@@ -1110,6 +1114,7 @@ module ck_link_tb;
       @(negedge clk);
     end
     $display("[%0d] hit %0d TRAIN words of side 0", cycle, hit);
+    if (hit == 0) fail("no TRAIN word of side 0 was hit");
     wait_up("training words hit");
     send(20, 20);
     drain();
@@ -1119,12 +1124,15 @@ module ck_link_tb;
   // again within a round trip. Side 0 must take the second reset as a new one, so nothing it
   // holds for replay reaches the new side 1 twice.
   task automatic test_reset_twice();
+    int unsigned acted_before;
     bring_up();
+    acted_before = events(0, "partner_reset");
     send(200, 200);
     wait_mid_packet(0, 2000);
     reset_side(1, 12);
     $display("[%0d] side 1 reset released", cycle);
     for (int unsigned n = 0; n < UP_TIMEOUT && !link_up[1]; n++) @(negedge clk);
+    if (!link_up[1]) fail($sformatf("side 1 not up %0d cycles after its reset", UP_TIMEOUT));
     $display("[%0d] side 1 up, corrupting its next word", cycle);
     phy.corrupt_word(1, 0, 9);
     repeat (6) @(negedge clk);
@@ -1133,7 +1141,7 @@ module ck_link_tb;
     wait_up("second reset");
     $display("[%0d] both up", cycle);
     drain();
-    expect_events(0, "partner_reset", 2);
+    expect_events(0, "partner_reset", acted_before + 2);
   endtask
 
   // Credit carriers lost on the wire without a loss of lock, after the last packet. Nothing
@@ -1145,6 +1153,14 @@ module ck_link_tb;
     phy.drop_words(1, 1000000);
     repeat (300) @(negedge clk);
     phy.drop_words(1, 0);
+    begin
+      int unsigned owed;
+      owed = 0;
+      for (int unsigned v = 0; v < NUM_VCS; v++) owed += g_side[0].source.owed[v];
+      $display("[%0d] %0d words of side 1 lost, %0d credits of side 0 owed", cycle,
+               phy.dropped_count[1], owed);
+      if (owed == 0) fail("no credit of side 0 was owed after the carriers were lost");
+    end
     credit_settle = KEEPALIVE_SETTLE;
     drain();
   endtask
@@ -1210,6 +1226,7 @@ module ck_link_tb;
     phy.drop_lock(0, 30);
     repeat (200) @(negedge clk);
     wait_up("loss of sync");
+    expect_events(1, "retrain", 1);
     repeat (1000) @(negedge clk);
     send(10, 10);
     drain();
@@ -1400,14 +1417,33 @@ module ck_link_tb;
     send(3, 0);
     wait_sources_done(3000);
     for (int unsigned n = 0; n < 3000 && g_side[1].sink.total_held() != 3; n++) @(negedge clk);
+    if (g_side[1].sink.total_held() != 3)
+      fail($sformatf("side 1 holds %0d packets before the forced entry, expected 3",
+                     g_side[1].sink.total_held()));
+    // Hold both requests low until both links are idle. A request made while the last payload
+    // word is still on its way is refused by that word, and a refused side asks again only after
+    // its request has been low for a cycle.
     for (int side = 0; side < NUM_SIDES; side++) begin
-      override_value[side] = '{request: 1'b1, wake: 1'b0, ram_sleep: 1'b0};
+      override_value[side] = '{request: 1'b0, wake: 1'b0, ram_sleep: 1'b0};
       override_ctl[side] = 1'b1;
     end
+    begin
+      logic both_idle;
+      both_idle = 1'b0;
+      for (int unsigned n = 0; n < 150 && !both_idle; n++) begin
+        @(negedge clk);
+        both_idle = n > 0 && pwr[0].idle && pwr[1].idle && pwr[0].state == PWR_ON &&
+            pwr[1].state == PWR_ON;
+      end
+      if (!both_idle) fail("links not idle with the packets held");
+    end
+    for (int side = 0; side < NUM_SIDES; side++) override_value[side].request = 1'b1;
     for (int unsigned n = 0; n < 400 && !both_low(); n++) @(negedge clk);
     for (int side = 0; side < NUM_SIDES; side++) override_ctl[side] = 1'b0;
-    $display("[%0d] entry forced with 3 packets held: states %s %s", cycle, pwr[0].state.name(),
-             pwr[1].state.name());
+    $display("[%0d] entry forced with %0d packets held: states %s %s", cycle,
+             g_side[1].sink.total_held(), pwr[0].state.name(), pwr[1].state.name());
+    if (!both_low() || g_side[1].sink.total_held() == 0)
+      fail("the forced entry did not reach low power with a credit return outstanding");
     drain();
     power_summary();
     if (entries[0] < 2 || entries[1] < 2) fail("fewer than two low-power entries on a side");
@@ -1416,31 +1452,78 @@ module ck_link_tb;
   // A corrupted word just before entry, then a corrupted header just after a wake. Each is
   // replayed and delivered exactly once.
   task automatic test_wake_replay();
+    int unsigned last_id;
+    int unsigned delivered_before;
+    int unsigned crc_before;
+    int unsigned replays_before;
+    int unsigned replay_words_before;
+    int unsigned naks_before;
+    int unsigned resumes_before[NUM_SIDES];
+    logic placed;
     bring_up();
     pwr_idle = 16;
+
+    // Last payload word of the burst
+    // Every packet of the burst carries payload, so the tail of its last packet is the last
+    // sequenced word before idle. It is hit as it enters the PHY, whatever the timing.
+    g_side[0].source.min_len = 1;
+    last_id = g_side[0].source.next_id + 7;
+    delivered_before = corrupt_delivered[0];
+    crc_before = events(1, "crc_error");
+    replays_before = events(0, "replay");
     send(8, 0);
-    wait_sources_done(5000);
-    // the last payload word of the last packet from side 0
-    for (int unsigned n = 0; n < 2000; n++) begin
+    placed = 1'b0;
+    for (int unsigned n = 0; n < 5000 && !placed; n++) begin
+      packet_c last;
       @(negedge clk);
-      if (phy_tx[0].valid && wire_kind(0) == W_PAYLOAD && sending[0] == null) begin
+      if (wire_kind(0) != W_PAYLOAD || !by_id[0].exists(last_id)) continue;
+      last = by_id[0][last_id];
+      if (last.flits.size() == last.len + 1 && phy_tx[0].word.data == last.flits[last.len].data)
+      begin
         phy.corrupt_word(0, 0, 77);
-        $display("[%0d] corrupted the last payload word before idle", cycle);
-        break;
+        placed = 1'b1;
+        $display("[%0d] corrupted the tail of packet %0d, the last payload word before idle",
+                 cycle, last_id);
       end
     end
+    g_side[0].source.min_len = 0;
+    if (!placed) fail($sformatf("the tail of packet %0d never reached the wire", last_id));
     wait_both_low("the corrupted word", 5000);
-    expect_events(1, "crc_error", 1);
-    expect_events(0, "replay", 1);
+    if (corrupt_delivered[0] != delivered_before + 1)
+      fail($sformatf("%0d corrupted words reached side 1 before entry, expected 1",
+                     corrupt_delivered[0] - delivered_before));
+    if (events(1, "crc_error") == crc_before) fail("side 1 counted no CRC error before entry");
+    if (events(0, "replay") == replays_before) fail("side 0 did not replay before entry");
     if (!all_received(0)) fail("entered low power before the corrupted word was replayed");
 
-    // wake by traffic, first header after the wake corrupted
+    // Wake by traffic, first header after the wake corrupted
+    crc_before = events(1, "crc_error");
+    replays_before = events(0, "replay");
+    replay_words_before = wire_words(0, "CTL_REPLAY");
+    naks_before = wire_words(1, "CTL_NAK");
+    for (int side = 0; side < NUM_SIDES; side++) resumes_before[side] = resumes[side];
+    delivered_before = corrupt_delivered[0];
     send(6, 6);
     corrupt_next(0, W_HEADER, 1, 33, 3000);
     drain();
-    expect_events(0, "replay", 3);
-    expect_resumes(0, 1);
-    expect_resumes(1, 1);
+
+    // Replay seen in the wake
+    // The return from training sends one REPLAY and the NAK of the hit header draws another.
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (resumes[side] == resumes_before[side])
+        fail($sformatf("side %0d did not resume with a REPLAY after the wake", side));
+    end
+    if (corrupt_delivered[0] != delivered_before + 1)
+      fail($sformatf("%0d corrupted headers reached side 1 after the wake, expected 1",
+                     corrupt_delivered[0] - delivered_before));
+    if (events(1, "crc_error") == crc_before) fail("side 1 counted no CRC error after the wake");
+    if (wire_words(1, "CTL_NAK") == naks_before) fail("side 1 sent no NAK after the wake");
+    if (events(0, "replay") < replays_before + 2 ||
+        wire_words(0, "CTL_REPLAY") < replay_words_before + 2) begin
+      fail($sformatf("side 0 started %0d replays and sent %0d REPLAY words after the wake, expected at least 2",
+                     events(0, "replay") - replays_before,
+                     wire_words(0, "CTL_REPLAY") - replay_words_before));
+    end
     wait_both_low("the second burst", 5000);
     power_summary();
   endtask
@@ -1448,12 +1531,15 @@ module ck_link_tb;
   // Credits riding in words that are hit: a CARRIER just before entry, an LP_REQ and an LP_ACK.
   // The credits come with a later word, neither lost nor counted twice.
   task automatic test_lp_crc_credit();
+    int unsigned crc_before;
     bring_up();
     pwr_idle = 16;
     sink_delay(1, 30, 40);
+    crc_before = crc_total();
     send(6, 0);
     corrupt_next(1, W_CARRIER, 1, 210, 3000);
     wait_both_low("a hit carrier", 5000);
+    expect_crc_since(crc_before, "the hit carrier");
     send(3, 3);
     drain();
     wait_sources_done(100);
@@ -1462,18 +1548,30 @@ module ck_link_tb;
     begin
       int unsigned refused_before;
       refused_before = refusals[0] + refusals[1];
+      crc_before = crc_total();
       corrupt_lp(W_OTHER_CTL, 1, 220);
       wait_both_low("a hit LP word", 6000);
+      expect_crc_since(crc_before, "the hit LP word");
       $display("refusals after the hit LP word: %0d", refusals[0] + refusals[1] - refused_before);
     end
     send(2, 2);
     drain();
     wait_both_low("the last burst", 6000);
     send(2, 2);
+    crc_before = crc_total();
     corrupt_lp_kind(CTL_LP_ACK, 230, 6000);
     drain();
     wait_both_low("a hit LP_ACK", 6000);
+    expect_crc_since(crc_before, "the hit LP_ACK");
     power_summary();
+  endtask
+
+  function automatic int unsigned crc_total();
+    return events(0, "crc_error") + events(1, "crc_error");
+  endfunction
+
+  task automatic expect_crc_since(input int unsigned earlier, input string what);
+    if (crc_total() == earlier) fail($sformatf("no CRC error counted for %s", what));
   endtask
 
   // Hits the next low-power control word either side sends.
@@ -1598,10 +1696,21 @@ module ck_link_tb;
       requests_before = wire_words(0, "CTL_LP_REQ");
       do @(posedge clk);
       while (int'(idle_count[0]) < int'(idle_limit()) + offset && pwr[0].state == PWR_ON);
+      // Past the expiry the handshake may already run, which the later offsets allow
+      if (pwr[0].state == PWR_ON && int'(idle_count[0]) != int'(idle_limit()) + offset)
+        fail($sformatf("offset %0d: traffic at idle count %0d, expiry at %0d", offset,
+                       idle_count[0], idle_limit()));
+      if (offset <= 0 && pwr[0].state != PWR_ON)
+        fail($sformatf("offset %0d: side 0 left ON before its count expired", offset));
       send(1, 0);
-      for (int unsigned n = 0; n < 2000; n++) begin
-        @(negedge clk);
-        if (wire_kind(0) == W_HEADER) break;
+      begin
+        logic header_seen;
+        header_seen = 1'b0;
+        for (int unsigned n = 0; n < 2000 && !header_seen; n++) begin
+          @(negedge clk);
+          header_seen = wire_kind(0) == W_HEADER;
+        end
+        if (!header_seen) fail($sformatf("offset %0d: no header within 2,000 cycles", offset));
       end
       if (offset <= 0 && wire_words(0, "CTL_LP_REQ") != requests_before) begin
         fail($sformatf("side 0 sent LP_REQ although its traffic came %0d cycles before the count expired",
