@@ -234,7 +234,8 @@
     apb_write(n, REG_ID, '1);
     apb_write(n, REG_LINK_STATUS, '1);
     apb_write(n, REG_PWR_STATUS, '1);
-    host_read_check(n, REG_ID, ID_VALUE, "ID after a write");
+    apb_read(n, REG_ID, value);
+    if (value[31:16] !== ID_BLOCK) fail($sformatf("node %0d ID after a write reads %h", n, value));
     host_read_check(n, REG_LINK_STATUS, status, "LINK_STATUS after a write");
 
     // Connection tables, every entry
@@ -266,6 +267,7 @@
       logic        errors_seen[16];
       logic [31:0] expected[16];
       logic        expected_error[16];
+      logic [31:0] mask;
       longint unsigned started;
       write = '{default: 1'b0};
       wdata = '{default: '0};
@@ -294,7 +296,8 @@
         if (errors_seen[k] !== expected_error[k])
           fail($sformatf("node 1 back-to-back access %0d at %h: PSLVERR %b", k, addr[k],
                          errors_seen[k]));
-        if (!write[k] && rdata[k] !== expected[k])
+        mask = addr[k] == REG_ID ? ID_BLOCK_MASK : '1;
+        if (!write[k] && (rdata[k] & mask) !== (expected[k] & mask))
           fail($sformatf("node 1 back-to-back read %0d at %h: %h, expected %h", k, addr[k],
                          rdata[k], expected[k]));
       end
@@ -1329,7 +1332,7 @@
           begin
             logic [31:0] id;
             apb_read(victim, REG_ID, id);
-            if (id !== ID_VALUE)
+            if (id[31:16] !== ID_BLOCK)
               fail($sformatf("node %0d ID reads %h right after a reset pulse", victim, id));
           end
         join_none
@@ -1592,4 +1595,106 @@
     // The connection carries on
     for (int k = 0; k < 4; k++) void'(send(k % 2, 0, 64 + 300 * k));
     wait_finished(20000);
+  endtask
+
+  // IDENTIFICATION REGISTER
+  localparam logic [31:0] ID_WRITES[6] = '{
+      32'h0000_0000, 32'hFFFF_FFFF, ~ID_VALUE, 32'h434B_0100, 32'h0000_0009, 32'hA5A5_5A5A
+  };
+
+  task automatic id_access(input int n, input logic write, input logic [15:0] addr,
+                           input logic [31:0] wdata, input logic [3:0] strb, input string what);
+    logic [31:0] data;
+    logic        slverr;
+    host_access(n, write, addr, wdata, strb, data, slverr);
+    if (slverr !== 1'b0)
+      fail($sformatf("node %0d %s at %h: PSLVERR %b", n, what, addr, slverr));
+    if (!write && data !== ID_VALUE)
+      fail($sformatf("node %0d %s at %h: ID reads %h, expected %h", n, what, addr, data,
+                     ID_VALUE));
+  endtask
+
+  // Called in the time step of the edge that raises rst_n, so the setup phase falls in the
+  // first cycle after the reset.
+  task automatic id_first_access(input int n, input logic write, input logic [31:0] wdata);
+    longint unsigned shown;
+    shown = cycle;
+    id_access(n, write, REG_ID, wdata, 4'hF, write ? "first write after reset" :
+              "first read after reset");
+    if (cycle - shown > RELEASE_LIMIT)
+      fail($sformatf("node %0d ID access shown at the release took %0d edges", n, cycle - shown));
+  endtask
+
+  task automatic id_reset_both(input logic [1:0] first_write, input logic [31:0] wdata);
+    @(posedge clk);
+    tb_rst_n   <= 1'b0;
+    node_rst_n <= '0;
+    repeat (5) @(posedge clk);
+    tb_rst_n   <= 1'b1;
+    node_rst_n <= '1;
+    fork
+      id_first_access(0, first_write[0], wdata);
+      id_first_access(1, first_write[1], wdata);
+    join
+    for (int n = 0; n < NUM_NODES; n++) id_access(n, 1'b0, REG_ID, '0, 4'h0, "read after reset");
+  endtask
+
+  // The other node keeps answering while one node is held in reset.
+  task automatic id_reset_one(input int n, input logic first_write, input logic [31:0] wdata);
+    @(posedge clk);
+    node_rst_n[n] <= 1'b0;
+    for (int k = 0; k < 3; k++) id_access(1 - n, 1'b0, REG_ID, '0, 4'h0, "read beside a reset");
+    @(posedge clk);
+    node_rst_n[n] <= 1'b1;
+    id_first_access(n, first_write, wdata);
+    id_access(n, 1'b0, REG_ID, '0, 4'h0, "read after its own reset");
+    id_access(1 - n, 1'b0, REG_ID, '0, 4'h0, "read after the other node's reset");
+  endtask
+
+  task automatic test_id_register();
+    // Reads and writes in the first cycle after a reset of both nodes
+    id_reset_both(2'b00, '0);
+    id_reset_both(2'b11, 32'hFFFF_FFFF);
+    id_reset_both(2'b01, ~ID_VALUE);
+    id_reset_both(2'b10, 32'h0000_0000);
+
+    // Each node reset alone
+    for (int n = 0; n < NUM_NODES; n++) begin
+      id_reset_one(n, 1'b0, '0);
+      id_reset_one(n, 1'b1, ~ID_VALUE);
+    end
+    repeat (20) @(posedge clk);
+
+    // Writes of every pattern, strobes and ignored address bits
+    for (int n = 0; n < NUM_NODES; n++) begin
+      foreach (ID_WRITES[k]) begin
+        logic [3:0] strb;
+        strb = k % 2 == 0 ? 4'hF : 4'($urandom_range(15, 1));
+        id_access(n, 1'b1, REG_ID + 16'(k % 4), ID_WRITES[k], strb, "write");
+        id_access(n, 1'b0, REG_ID + 16'((k + 1) % 4), '0, 4'h0, "read after a write");
+      end
+    end
+
+    // Writes and reads back to back, with no idle cycle between them
+    for (int n = 0; n < NUM_NODES; n++) begin
+      logic        write [16];
+      logic [15:0] addr  [16];
+      logic [31:0] wdata [16];
+      logic [31:0] rdata [16];
+      logic        slverr[16];
+      for (int k = 0; k < 16; k++) begin
+        write[k] = k % 2 == 0;
+        addr[k]  = REG_ID;
+        wdata[k] = ID_WRITES[(k/2)%6];
+      end
+      host_back_to_back(n, 16, write, addr, wdata, rdata, slverr);
+      for (int k = 0; k < 16; k++) begin
+        if (slverr[k] !== 1'b0)
+          fail($sformatf("node %0d back-to-back ID access %0d: PSLVERR %b", n, k, slverr[k]));
+        if (!write[k] && rdata[k] !== ID_VALUE)
+          fail($sformatf("node %0d back-to-back ID read %0d: %h, expected %h", n, k, rdata[k],
+                         ID_VALUE));
+      end
+    end
+    $display("ID register: %h expected on both nodes", ID_VALUE);
   endtask

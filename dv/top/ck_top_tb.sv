@@ -34,7 +34,13 @@ module ck_top_tb;
   localparam int unsigned PWR_CNT_ENTRY = 0;
   localparam int unsigned PWR_CNT_WAKE = 1;
   localparam int unsigned PWR_CNT_WAKE_ERROR = 2;
-  localparam logic [31:0] ID_VALUE = 32'h434B_0100;
+  // The release fields change with every release, so only the ID test checks them. Every other
+  // read of the ID checks the block field alone.
+  localparam logic [15:0] ID_BLOCK = 16'h434B;
+  localparam logic [7:0] ID_MAJOR = 8'd0;
+  localparam logic [7:0] ID_MINOR = 8'd9;
+  localparam logic [31:0] ID_VALUE = {ID_BLOCK, ID_MAJOR, ID_MINOR};
+  localparam logic [31:0] ID_BLOCK_MASK = 32'hFFFF_0000;
   localparam int unsigned NI_CMD_ERROR = 0;
   localparam int unsigned NI_READ_ERROR = 2;
   localparam int unsigned NI_TX_TIMEOUT = 3;
@@ -301,7 +307,7 @@ module ck_top_tb;
   task automatic program_node(input int n, input logic [GEN_W-1:0] gen);
     logic [31:0] id;
     apb_read(n, REG_ID, id);
-    if (id !== ID_VALUE) fail($sformatf("node %0d ID reads %h", n, id));
+    if (id[31:16] !== ID_BLOCK) fail($sformatf("node %0d ID reads %h", n, id));
     apb_write(n, REG_NODE, 32'(n));
     apb_write(n, REG_RING, 32'h0001_0102);
     apb_write(n, REG_DATELINE, 32'h0);
@@ -553,7 +559,8 @@ module ck_top_tb;
       begin
         logic [31:0] id;
         apb_read(n, REG_ID, id);
-        if (id !== ID_VALUE) fail($sformatf("node %0d first read after reset gives %h", n, id));
+        if (id[31:16] !== ID_BLOCK)
+          fail($sformatf("node %0d first read after reset gives %h", n, id));
         if (cycle - release_cycle[n] > RELEASE_LIMIT) begin
           fail($sformatf(
                "node %0d register read held %0d cycles after reset release",
@@ -1296,6 +1303,7 @@ module ck_top_tb;
   task automatic first_access(input int n, input int unsigned row);
     logic [15:0] addr;
     logic [31:0] data;
+    logic [31:0] mask;
     logic        slverr;
     bit          write_only;
     bit          unmapped;
@@ -1307,7 +1315,8 @@ module ck_top_tb;
     if (slverr !== unmapped) begin
       fail($sformatf("node %0d first access at %h: PSLVERR %b", n, addr, slverr));
     end
-    if (!write_only && data !== ROW_RESET[row]) begin
+    mask = ROW_BASE[row] == REG_ID ? ID_BLOCK_MASK : '1;
+    if (!write_only && (data & mask) !== (ROW_RESET[row] & mask)) begin
       fail($sformatf("node %0d first read at %h gives %h, reset value %h", n, addr, data,
                      ROW_RESET[row]));
     end
@@ -1391,6 +1400,11 @@ module ck_top_tb;
 
     if (test == "first_cycle_regs") begin
       test_first_cycle_regs();
+      finish_test();
+    end
+
+    if (test == "id_register") begin
+      test_id_register();
       finish_test();
     end
 
