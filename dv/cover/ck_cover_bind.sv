@@ -56,7 +56,8 @@ bind ck_eject ck_cover_eject u_cover_eject (
     .clk    (clk),
     .rst_n  (rst_n),
     .axi_req(axi_req),
-    .axi_rsp(axi_rsp)
+    .axi_rsp(axi_rsp),
+    .evt    (evt)
 );
 
 bind ck_eject_trk ck_cover_tracker #(

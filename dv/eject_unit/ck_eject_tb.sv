@@ -41,6 +41,7 @@ module ck_eject_tb;
   ck_cpl_rsp_t cpl_rsp;
   ck_eject_evt_t evt;
   logic idle;
+  logic resp_drop;
 
   ck_eject #(
       .CFG(CFG)
@@ -70,10 +71,68 @@ module ck_eject_tb;
       .scpl           (scpl),
       .cpl_req        (cpl_req),
       .cpl_rsp        (cpl_rsp),
-      .resp_drop      (1'b0),
+      .resp_drop      (resp_drop),
       .evt            (evt),
       .idle           (idle)
   );
+
+  // REGISTER BLOCK
+  // The unit's events also feed a register block of their own, so that counts and interrupt
+  // bits can be read as software sees them.
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h024;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h028;
+  localparam logic [15:0] REG_NI_CNT = 16'hB00;
+  localparam int unsigned NI_PKT_EJECTED = 4;
+  localparam int unsigned NI_DROP_PKT = 5;
+  localparam int unsigned NI_DATA_DROP = 11;
+  localparam int unsigned IRQ_DROP_PKT = 7;
+
+  ck_apb_req_t apb_req;
+  ck_apb_rsp_t apb_rsp;
+  ck_route_cfg_t csr_route_cfg;
+  ck_ni_cfg_t csr_ni_cfg;
+  logic [NUM_LINKS-1:0] csr_link_enable;
+  ck_sconn_t [CK_CFG_DEFAULT.send_conns-1:0] csr_sconn;
+  logic csr_sconn_reset;
+  logic [CONN_W-1:0] csr_sconn_reset_idx;
+  ck_rconn_t [CK_CFG_DEFAULT.recv_conns-1:0] csr_rconn;
+  logic csr_rconn_reset;
+  logic [CONN_W-1:0] csr_rconn_reset_idx;
+  logic csr_cfg_written;
+  ck_pwr_cfg_t csr_pwr_cfg;
+  ck_pwr_state_e [NUM_PORTS-1:0] csr_pwr_state;
+  logic irq;
+
+  ck_csr u_csr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .apb_req        (apb_req),
+      .apb_rsp        (apb_rsp),
+      .route_cfg      (csr_route_cfg),
+      .ni_cfg         (csr_ni_cfg),
+      .link_enable    (csr_link_enable),
+      .link_status    ('0),
+      .sconn          (csr_sconn),
+      .sconn_reset    (csr_sconn_reset),
+      .sconn_reset_idx(csr_sconn_reset_idx),
+      .rconn          (csr_rconn),
+      .rconn_reset    (csr_rconn_reset),
+      .rconn_reset_idx(csr_rconn_reset_idx),
+      .cfg_written    (csr_cfg_written),
+      .link_evt       ('0),
+      .router_evt     ('0),
+      .inject_evt     ('0),
+      .eject_evt      (evt),
+      .pwr_cfg        (csr_pwr_cfg),
+      .pwr_state      (csr_pwr_state),
+      .pwr_evt        ('0),
+      .irq            (irq)
+  );
+
+  initial begin
+    apb_req = '0;
+    csr_pwr_state = '{default: PWR_ON};
+  end
 
   // SETTINGS
   int unsigned seed;
@@ -1081,8 +1140,10 @@ module ck_eject_tb;
   endtask
 
   // Pairs of connection resets two cycles apart, the closest that two APB writes can come, while
-  // the headers of another connection pass the check stage. Every reset must take effect, so
-  // connections that had reached sequence 2 take sequence 0 again afterwards.
+  // the headers of two other connections pass the check stage. Every reset must take effect, so
+  // connections that had reached sequence 2 take sequence 0 again afterwards. Each connection
+  // keeps to one output, as eager messages do in the network, because the two outputs may
+  // deliver in either order.
   task automatic test_reset_pair();
     for (int conn = 50; conn < 54; conn++) begin
       for (int seq = 0; seq < 2; seq++) begin
@@ -1091,7 +1152,7 @@ module ck_eject_tb;
     end
     wait_done();
     for (int seq = 0; seq < 32; seq++) begin
-      send_ok(seq % 2, 12, seq, 100, 32'(seq));
+      send_ok(seq % 2, 12 + seq % 2, seq / 2, 100, 32'(seq));
     end
     for (int pair = 0; pair < 8; pair++) begin
       repeat (3 + pair) @(posedge clk);
@@ -2114,6 +2175,238 @@ module ck_eject_tb;
     b_hold = 1'b0;
   endtask
 
+  // REGISTER ACCESS
+  task automatic csr_access(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    int waited;
+    apb_req.paddr   <= addr;
+    apb_req.pwrite  <= write;
+    apb_req.pwdata  <= wdata;
+    apb_req.pstrb   <= write ? 4'hF : 4'h0;
+    apb_req.psel    <= 1'b1;
+    apb_req.penable <= 1'b0;
+    @(posedge clk);
+    apb_req.penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (apb_rsp.pready !== 1'b1 && waited < 20);
+    if (apb_rsp.pready !== 1'b1 || apb_rsp.pslverr !== 1'b0)
+      fail($sformatf("register access at %h: PREADY %b PSLVERR %b", addr, apb_rsp.pready,
+                     apb_rsp.pslverr));
+    rdata = apb_rsp.prdata;
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic csr_check(input logic [15:0] addr, input logic [31:0] expected, input string what);
+    logic [31:0] value;
+    csr_access(1'b0, addr, '0, value);
+    if (value !== expected) fail($sformatf("%s reads %0d (%h), expected %0d", what, value, value,
+                                           expected));
+  endtask
+
+  // RESPONSE DROPS FROM THE INJECTION SIDE
+  // resp_drop is not one of the inputs that open the unit's clock, so it is driven only while
+  // idle is low.
+  bit resp_drop_on = 1'b0;
+  int unsigned resp_drop_pct = 90;
+  int resp_drops_sent = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_drop <= 1'b0;
+    end else begin
+      if (resp_drop) begin
+        resp_drops_sent++;
+        exp_drop++;
+      end
+      if (resp_drop_on && !idle) resp_drop <= urand(100) < resp_drop_pct;
+      else resp_drop <= 1'b0;
+    end
+  end
+
+  // DROP RATE
+  // The backlog is what a counter taking one drop a cycle would hold pending at each point.
+  int unsigned drop_cycles_two = 0;
+  int unsigned drop_cycles_three = 0;
+  int drop_backlog = 0;
+  int drop_backlog_peak = 0;
+  int backlog_run = 0;
+  int backlog_run_longest = 0;
+  longint unsigned first_drop_cycle = 0;
+  bit first_drop_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (evt.drop_pkt >= 2) drop_cycles_two++;
+      if (evt.drop_pkt == 3) drop_cycles_three++;
+      drop_backlog = drop_backlog + int'(evt.drop_pkt) - 1;
+      if (drop_backlog < 0) drop_backlog = 0;
+      if (drop_backlog > drop_backlog_peak) drop_backlog_peak = drop_backlog;
+      backlog_run = drop_backlog > 0 ? backlog_run + 1 : 0;
+      if (backlog_run > backlog_run_longest) backlog_run_longest = backlog_run;
+      if (evt.drop_pkt != '0 && !first_drop_seen) begin
+        first_drop_seen  = 1'b1;
+        first_drop_cycle = cycle;
+      end
+    end
+  end
+
+  // Packets that match no receive state, on one output
+  function automatic void send_unmatched_request(int host, int kind);
+    ck_hdr_t hdr;
+    int conn;
+    conn = urand(48);
+    case (kind)
+      0: begin
+        hdr = request_header(conn, urand(1000), PT_RTS, 0);
+        hdr.gen = hdr.gen + 1'b1;
+      end
+      1: begin
+        hdr = request_header(conn, urand(1000), PT_RTS, 0);
+        hdr.route.src.x = hdr.route.src.x + 1'b1;
+      end
+      2: hdr = request_header(56 + urand(4), urand(1000), PT_RTS, 0);
+      default: begin
+        hdr = request_header(conn, urand(1000), PT_DATA, 1);
+        hdr.msg.data.tracker = TRACKER_W'(urand(CFG.tracker_entries));
+        hdr.msg.data.offset = OFFSET_W'(256 * urand(4));
+      end
+    endcase
+    hdr.route.dst_host = host[0];
+    if (kind < 3) begin
+      hdr.msg.first.total = MSG_LEN_W'(512);
+      port_queue[host].push_back(header_flit(hdr, 1'b1));
+    end else begin
+      ck_flit_t flit;
+      flit = '0;
+      flit.vc = ck_vc(CLASS_REQ, KIND_D0);
+      flit.tail = 1'b1;
+      flit.data = '1;
+      port_queue[host].push_back(header_flit(hdr, 1'b0));
+      port_queue[host].push_back(flit);
+      exp_data_drop++;
+    end
+    packets_sent[host][0]++;
+    sent_packets++;
+    exp_drop++;
+  endfunction
+
+  // A poisoned response, dropped at ejection whatever it names
+  function automatic void send_poisoned_response(int host, int kind);
+    ck_hdr_t hdr;
+    ck_ptype_e types[3] = '{PT_ACK, PT_NACK, PT_CTS};
+    hdr = '0;
+    hdr.route.src = conn_src(urand(64));
+    hdr.route.ptype = types[kind%3];
+    hdr.conn = CONN_W'(urand(64));
+    hdr.gen = GEN_W'(urand(16));
+    hdr.seq = MSG_SEQ_W'(urand(65536));
+    rsp_queue[host].push_back(header_flit(hdr, 1'b1, 1'b1));
+    packets_sent[host][5]++;
+    sent_packets++;
+    exp_drop++;
+  endfunction
+
+  // Each phase keeps both outputs loaded with the named sources and runs the response drop
+  // input in almost every cycle. Eager messages on connections 0 to 3 go through meanwhile.
+  task automatic drop_phase(string name, int requests, int responses);
+    int req_left;
+    int rsp_left;
+    longint unsigned start;
+    int drops_before;
+    req_left = requests;
+    rsp_left = responses;
+    start = cycle;
+    drops_before = seen_drop;
+    while (req_left > 0 || rsp_left > 0) begin
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        while (req_left > 0 && port_queue[host].size() < 24) begin
+          send_unmatched_request(host, urand(4));
+          req_left--;
+        end
+        while (rsp_left > 0 && rsp_queue[host].size() < 24) begin
+          send_poisoned_response(host, urand(3));
+          rsp_left--;
+        end
+      end
+      if (urand(64) == 0) begin
+        int conn;
+        conn = urand(4);
+        send_ok(conn % 2, conn, next_seq[conn]++, 1 + urand(600), $urandom);
+      end
+      @(posedge clk);
+    end
+    while (queued_flits() != 0) @(posedge clk);
+    $display("%s: %0d drops in %0d cycles", name, seen_drop - drops_before, cycle - start);
+  endtask
+
+  localparam int DROP_MIN_TOTAL = 4000;
+  localparam int DROP_MIN_BACKLOG = 100;  // well past the 11 pending drops of an earlier design
+
+  task automatic test_drop_load();
+    valid_pct = 100;
+    resp_ready_pct = 100;
+    cpl_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    for (int conn = 56; conn < 60; conn++) rconn[conn].enable = 1'b0;
+    begin
+      logic [31:0] unused;
+      csr_access(1'b1, REG_IRQ_ENABLE, 32'(1) << IRQ_DROP_PKT, unused);
+    end
+    csr_check(REG_IRQ_STATUS, '0, "IRQ_STATUS before any drop");
+    csr_check(REG_NI_CNT + 16'(4 * NI_DROP_PKT), '0, "drop_pkt before any drop");
+    if (irq !== 1'b0) fail("irq high before any drop");
+
+    resp_drop_on = 1'b1;
+    drop_phase("all three sources", 1200, 2800);
+    drop_phase("responses and response drops", 0, 1200);
+    drop_phase("requests and response drops", 600, 0);
+    resp_drop_on = 1'b0;
+    wait_done();
+    repeat (10) @(posedge clk);
+
+    $display("drops: %0d expected, %0d reported (%0d requests and responses, %0d response drops)",
+             exp_drop, seen_drop, exp_drop - resp_drops_sent, resp_drops_sent);
+    $display("cycles with two or more drops %0d, with three %0d", drop_cycles_two,
+             drop_cycles_three);
+    $display("backlog at one drop a cycle: peak %0d, longest run %0d cycles", drop_backlog_peak,
+             backlog_run_longest);
+    if (exp_drop < DROP_MIN_TOTAL) fail($sformatf("only %0d drops driven", exp_drop));
+    if (drop_backlog_peak < DROP_MIN_BACKLOG)
+      fail($sformatf("drop backlog peaked at %0d, the run did not stay above one a cycle",
+                     drop_backlog_peak));
+
+    // Register view
+    csr_check(REG_NI_CNT + 16'(4 * NI_DROP_PKT), 32'(exp_drop), "drop_pkt counter");
+    csr_check(REG_NI_CNT + 16'(4 * NI_DATA_DROP), 32'(exp_data_drop), "data_drop counter");
+    csr_check(REG_NI_CNT + 16'(4 * NI_PKT_EJECTED), 32'(sent_packets), "pkt_ejected counter");
+    csr_check(REG_IRQ_STATUS, 32'(1) << IRQ_DROP_PKT, "IRQ_STATUS after the drops");
+    if (irq !== 1'b1) fail("irq low with drop_pkt set and enabled");
+    begin
+      logic [31:0] unused;
+      csr_access(1'b1, REG_IRQ_STATUS, 32'(1) << IRQ_DROP_PKT, unused);
+      csr_access(1'b1, REG_NI_CNT + 16'(4 * NI_DROP_PKT), '0, unused);
+    end
+    csr_check(REG_IRQ_STATUS, '0, "IRQ_STATUS after its clear");
+    csr_check(REG_NI_CNT + 16'(4 * NI_DROP_PKT), '0, "drop_pkt counter after its clear");
+    if (irq !== 1'b0) fail("irq high after drop_pkt was cleared");
+  endtask
+
+  // The first drop sets IRQ_STATUS at the edge that ends the next cycle, and irq follows it.
+  always @(posedge clk) begin
+    if (rst_n && first_drop_seen && test_name == "drop_load") begin
+      if (cycle == first_drop_cycle + 1 && irq !== 1'b0)
+        fail("irq high in the cycle after the first drop");
+      if (cycle == first_drop_cycle + 2 && irq !== 1'b1)
+        fail("irq low two cycles after the first drop");
+    end
+  end
+
   // MAIN
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2167,6 +2460,7 @@ module ck_eject_tb;
       "timeout_edge_late": test_timeout_edge(1'b1);
       "timeout_late_data": test_timeout_late_data();
       "timeout_behind_closed": test_timeout_behind_closed();
+      "drop_load": test_drop_load();
       default: fail({"unknown test ", test_name});
     endcase
     // received responses on output 1 are not queued, so only output 0 is checked in order
