@@ -173,6 +173,8 @@ module ck_inject_tb;
     longint unsigned  data_first_cycle;
     int unsigned      data_next;         // offset of the next DATA packet
     bit               reset_cut;         // connection reset after the CTS, DATA left to send
+    int unsigned      closed_by;         // number of the connection reset that closed it, or 0
+    ck_status_e       done_status;
     int unsigned      data_after_reset;
     longint unsigned  done_cycle;
   } msg_t;
@@ -187,6 +189,13 @@ module ck_inject_tb;
   logic [GEN_W-1:0] old_gen[CONNS_USED];
   bit conn_was_reset[CONNS_USED];
   longint unsigned reset_cycle[CONNS_USED];
+  int unsigned last_reset[CONNS_USED];  // number of the connection's latest reset
+  bit resets_must_close;  // every connection reset has to close a message in flight
+  int unsigned resets_applied;
+  int unsigned reset_closed_now[$];  // per reset, messages in flight that it closed
+  int unsigned reset_closed_late[$];  // per reset, messages issued before it and seen after it
+  int unsigned stale_answers;  // ACK or NACK shown for a message closed by a reset
+  int unsigned resp_drops;
   longint unsigned gap_cycles;
   longint unsigned accept_cycle[$];
   longint unsigned first_header_latency;
@@ -233,7 +242,7 @@ module ck_inject_tb;
                                   input longint unsigned local_addr,
                                   input longint unsigned remote_addr, input int unsigned length);
     msg_t m;
-    m = '{default: 0, fate: ST_OK};
+    m = '{default: 0, fate: ST_OK, done_status: ST_OK};
     m.id = msgs.size();
     m.qid = qid;
     m.conn = conn;
@@ -252,6 +261,7 @@ module ck_inject_tb;
   // COMMAND DRIVER
   int unsigned cmd_turn;
   bit          cmd_taken;
+  bit          offer_now;  // offer at the next falling edge, without the random pause
 
   always @(posedge clk) begin
     cmd_taken = 0;
@@ -282,9 +292,10 @@ module ck_inject_tb;
       for (int k = 0; k < 4; k++) begin
         int unsigned q;
         q = (cmd_turn + k) % 4;
-        if (pending_cmds[q].size() != 0 && chance(80)) begin
+        if (pending_cmds[q].size() != 0 && (offer_now || chance(80))) begin
           msg_t m;
           m = msgs[pending_cmds[q][0]];
+          offer_now = 0;
           if (gated) burst_left--;
           cmd_req.valid <= 1'b1;
           cmd_req.qid <= 2'(q);
@@ -436,6 +447,7 @@ module ck_inject_tb;
           msgs[id].cts_sent = 1;
           msgs[id].cts_live = msgs[id].cts_live || accepted;
         end else begin
+          if (msgs[id].closed_by != 0) stale_answers++;
           msgs[id].answered = 1;
           if (msgs[id].rdv && !msgs[id].cts_live) msgs[id].closed = 1;
           if (msgs[id].counted) begin
@@ -551,6 +563,8 @@ module ck_inject_tb;
       msgs[id].fate_set = 1;
       msgs[id].fate = ST_TIMEOUT;
       msgs[id].closed = 1;
+      msgs[id].closed_by = last_reset[c];
+      if (last_reset[c] != 0) reset_closed_late[last_reset[c]-1]++;
     end else begin
       msgs[id].counted = 1;
       outstanding[c]++;
@@ -906,6 +920,7 @@ module ck_inject_tb;
               fail($sformatf("completion of message %0d inside one of its packets", id));
           end
           msgs[id].done_cycle = cycle;
+          msgs[id].done_status = scpl.status;
           if (msgs[id].rdv && !msgs[id].rts_seen) fail("rendezvous completion without an RTS");
           if (msgs[id].rdv && msgs[id].xfer < CFG.xfer_entries
               && xfer_owner[msgs[id].xfer] == int'(id)) begin
@@ -949,20 +964,99 @@ module ck_inject_tb;
       old_gen[c] = sconn[c].gen;
       sconn[c].gen = sconn[c].gen + 1'b1;
       outstanding[c] = 0;
+      resets_applied++;
+      last_reset[c] = resets_applied;
       foreach (msgs[i]) begin
         if (msgs[i].conn == c && msgs[i].first_seen && !msgs[i].answered && !msgs[i].completed
-            && !msgs[i].bad) begin
+            && !msgs[i].bad && msgs[i].closed_by == 0) begin
           msgs[i].fate_set = 1;
           msgs[i].fate = ST_TIMEOUT;
           msgs[i].counted = 0;
           msgs[i].closed = 1;
           msgs[i].reset_cut = msgs[i].rdv && msgs[i].cts_live && msgs[i].data_next < msgs[i].length;
+          msgs[i].closed_by = resets_applied;
           flushed++;
         end
       end
+      reset_closed_now.push_back(flushed);
+      reset_closed_late.push_back(0);
       $display("%0d connection %0d reset, %0d messages closed", cycle, c, flushed);
+      if (resets_must_close && flushed == 0)
+        fail($sformatf("connection %0d reset closed no message in flight", c));
     end
   end
+
+  // A message whose first header has left and that has no answer yet, so a reset must close it
+  function automatic bit in_flight(input int unsigned c);
+    foreach (msgs[i]) begin
+      if (msgs[i].conn == c && msgs[i].first_seen && !msgs[i].answered && !msgs[i].completed
+          && !msgs[i].bad && msgs[i].closed_by == 0) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // The reset is placed once the connection has a message in flight, from the given cycle on.
+  // Answers of the connection are held from the cycle it is scheduled, so the message is still
+  // unanswered when the reset is applied two cycles later. A message is then added on the
+  // connection, so that the numbering from zero under the new generation is seen.
+  task automatic reset_in_flight(input longint unsigned from, input int unsigned c);
+    while (cycle < from) @(posedge clk);
+    while (!in_flight(c)) begin
+      @(posedge clk);
+      if (cycle > from + 50000) begin
+        fail($sformatf("no message in flight on connection %0d to reset", c));
+        return;
+      end
+    end
+    conn_reset_at.push_back(cycle + 2);
+    conn_reset_conn.push_back(c);
+    while (conn_reset_at.size() != 0) @(posedge clk);
+    add_msg($urandom % 4, c, 64'hF0_0000 + 64'h1_0000 * resets_applied,
+            64'hE800_0000 + 64'h1_0000 * resets_applied, 1 + $urandom % 3000);
+  endtask
+
+  // Every message closed by a reset completes with TIMEOUT. With MSG_TIMEOUT zero no message can
+  // time out otherwise, and every answer of a closed message is dropped and counted.
+  task automatic check_resets_took_effect();
+    int unsigned closed;
+    int unsigned timed_out[];
+    timed_out = new[resets_applied];
+    foreach (msgs[i]) begin
+      if (msgs[i].closed_by != 0 && msgs[i].completed && msgs[i].done_status == ST_TIMEOUT)
+        timed_out[msgs[i].closed_by-1]++;
+    end
+    closed = 0;
+    foreach (reset_closed_now[k]) begin
+      $display("reset %0d: %0d closed in flight, %0d issued before and seen after, %0d TIMEOUT",
+               k + 1, reset_closed_now[k], reset_closed_late[k], timed_out[k]);
+      if (reset_closed_now[k] == 0) fail($sformatf("reset %0d closed no message in flight", k + 1));
+      if (timed_out[k] != reset_closed_now[k] + reset_closed_late[k])
+        fail($sformatf("reset %0d: not every message it closed completed with TIMEOUT", k + 1));
+      closed += reset_closed_now[k] + reset_closed_late[k];
+    end
+    if (resets_applied == 0) fail("no connection reset applied");
+    if (timeout_cycles == 0 && drop_percent == 0 && status_count[ST_TIMEOUT] != closed)
+      fail($sformatf("%0d TIMEOUT completions, but %0d messages closed by resets",
+                     status_count[ST_TIMEOUT], closed));
+    $display("answers of closed messages: %0d shown, %0d dropped and counted", stale_answers,
+             resp_drops);
+    if (resp_drops != stale_answers)
+      fail($sformatf("%0d responses dropped, expected %0d", resp_drops, stale_answers));
+    for (int c = 0; c < CONNS_USED; c++) begin
+      bit renumbered;
+      if (!conn_was_reset[c]) continue;
+      renumbered = 0;
+      foreach (msgs[i]) begin
+        if (msgs[i].conn == c && msgs[i].first_seen && msgs[i].gen == sconn[c].gen
+            && msgs[i].seq == 0)
+          renumbered = 1;
+      end
+      if (!renumbered)
+        fail($sformatf("no message of connection %0d seen under its new generation", c));
+    end
+  endtask
 
   // IDLE
   // The unit may not claim to be idle in a cycle in which it offers or owes anything. Checked
@@ -994,9 +1088,31 @@ module ck_inject_tb;
   end
 
   // BLOCK RESET
+  // The reset falls at a falling edge from the given cycle on where a payload read is outstanding
+  // and a packet is partly sent, both as seen at the ports after the last rising edge.
+  task automatic block_reset_in_flight(input longint unsigned from);
+    int unsigned live;
+    int          host;
+    do begin
+      @(negedge clk);
+      if (cycle > from + 50000) begin
+        fail("no read outstanding while a packet was partly sent, block reset not applied");
+        return;
+      end
+    end while (cycle < from || bursts.size() == 0 || !(port_pkt[0].active || port_pkt[1].active));
+    live = 0;
+    foreach (msgs[i]) live += int'(msgs[i].first_seen && !msgs[i].completed && !msgs[i].bad);
+    host = port_pkt[0].active ? 0 : 1;
+    $display("%0d block reset: %0d reads outstanding, %0d messages in flight", cycle,
+             bursts.size(), live);
+    $display("%0d message %0d cut at payload flit %0d of %0d on H%0d", cycle, port_pkt[host].msg,
+             port_pkt[host].flits, port_pkt[host].hdr.route.len, host);
+    if (live == 0) fail("block reset with no message in flight");
+    block_reset();
+  endtask
+
   // Everything in flight is forgotten, as the router and the memory are reset with the block.
   task automatic block_reset();
-    @(negedge clk);
     rst_n = 1'b0;
     foreach (msgs[i]) msgs[i].completed = 1;
     for (int q = 0; q < 4; q++) pending_cmds[q].delete();
@@ -1030,7 +1146,22 @@ module ck_inject_tb;
       end
     end
     @(negedge clk);
+  endtask
+
+  // A command is offered from the release on and must be taken within six rising edges of it.
+  // The reset synchronizer sits above this unit, so the bound of the block is an upper bound here.
+  task automatic block_release();
+    bit taken;
     rst_n = 1'b1;
+    offer_now = 1;
+    taken = 0;
+    for (int edge_count = 1; edge_count <= 6 && !taken; edge_count++) begin
+      @(posedge clk);
+      taken = cmd_req.valid && cmd_rsp.ready;
+      if (taken) $display("%0d command taken at rising edge %0d after the release", cycle,
+                          edge_count);
+    end
+    if (!taken) fail("command offered at the release of reset not taken within six rising edges");
   endtask
 
   // CONFIGURATION
@@ -1361,6 +1492,11 @@ module ck_inject_tb;
     cts_reverse = 0;
     cts_drop_expect = 0;
     cts_drop_seen = 0;
+    resets_must_close = 0;
+    offer_now = 0;
+    resets_applied = 0;
+    stale_answers = 0;
+    resp_drops = 0;
     check_interleave = 0;
     interleave_from = 0;
     next_tracker = 0;
@@ -1545,22 +1681,27 @@ module ck_inject_tb;
       "random": random_mix();
       "timeout": random_mix();
       "connreset": begin
-        conn_reset_at   = '{1500, 2500, 3500};
-        conn_reset_conn = '{0, 1, 0};
+        resets_must_close = 1;
         random_mix();
+        reset_in_flight(1500, 0);
+        reset_in_flight(2500, 1);
+        reset_in_flight(3500, 0);
       end
       "blockreset": begin
         random_mix();
-        while (cycle < 2000) @(posedge clk);
-        block_reset();
+        block_reset_in_flight(2000);
         random_mix();
+        block_release();
       end
       "throughput": throughput();
       "rdv_random", "rdv_timeout": random_mix();
       "rdv_connreset": begin
-        conn_reset_at   = '{1500, 2500, 3500, 5000};
-        conn_reset_conn = '{0, 1, 0, 3};
+        resets_must_close = 1;
         random_mix();
+        reset_in_flight(1500, 0);
+        reset_in_flight(2500, 1);
+        reset_in_flight(3500, 0);
+        reset_in_flight(5000, 3);
       end
       "rdv_directed": rdv_directed();
       "rdv_order": rdv_order();
@@ -1610,6 +1751,7 @@ module ck_inject_tb;
     if (headers_seen != headers_counted) fail("pkt_injected does not count every header");
     if (cts_drop_seen != cts_drop_expect)
       fail($sformatf("%0d CTS dropped and counted, expected %0d", cts_drop_seen, cts_drop_expect));
+    if (resets_must_close) check_resets_took_effect();
     foreach (msgs[i]) if (!msgs[i].completed) fail($sformatf("message %0d never completed", i));
     $display("%0d messages, %0d packets, %0d cycles", msgs.size(), packets_seen, cycle);
     $display("gap cycles inside packets: %0d", gap_cycles);
@@ -1645,5 +1787,7 @@ module ck_inject_tb;
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) if (rst_n && evt.cts_drop) cts_drop_seen++;
+
+  always @(posedge clk) if (rst_n && resp_drop) resp_drops++;
 
 endmodule
