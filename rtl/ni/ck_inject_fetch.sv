@@ -344,14 +344,17 @@ module ck_inject_fetch
 
   // READ DATA
   // Every beat has a reserved staging slot, so read data is never held off. A beat is registered
-  // before it reaches the staging macros, whose clock arrives later than the edge that times a
-  // port input, so their write data must come from a flop on the same clock tree.
+  // before it reaches the staging macros, so their write data comes from a flop on the unit's own
+  // clock tree. The beat register loads only on a beat taken, so the bus does not toggle it
+  // between beats, and its load enable stands between the port and each flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) r_valid_q <= 1'b0;
     else r_valid_q <= r_valid && r_ready;
   end
 
-  always_ff @(posedge clk) r_q <= r;
+  always_ff @(posedge clk) begin
+    if (r_valid && r_ready) r_q <= r;
+  end
 
   assign r_ready     = running;
   assign beat_valid  = r_valid_q;
