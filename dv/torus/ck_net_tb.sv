@@ -26,6 +26,14 @@ module ck_net_tb;
     ck_vc_t vc;
   } ck_net_hop_t;
 
+  typedef struct {
+    int unsigned host;
+    ck_vc_t vc;
+    int unsigned len;
+    int unsigned taken;
+    int unsigned written;
+  } ck_net_eject_t;
+
   // SIZE AND SETTINGS
   int unsigned X;
   int unsigned Y;
@@ -43,6 +51,8 @@ module ck_net_tb;
   int unsigned window_cycles;
   int unsigned ordered_pct;  // share of packets on the ordered class
   int unsigned offered_pct;  // of bisection capacity, 100 for no limit
+  bit axi_ends;  // one AXI read and one write channel per node at the host ends
+  int unsigned eject_buffer;  // payload flits between the host outputs and the write channel
   longint unsigned max_cycles;
   longint unsigned progress_watchdog;
   longint unsigned drain_limit;
@@ -69,6 +79,7 @@ module ck_net_tb;
   logic [NUM_HOSTS-1:0] ej_valid[NODES];
   ck_flit_t [NUM_HOSTS-1:0] ej_flit[NODES];
   logic [NUM_HOSTS-1:0] ej_ready[NODES];
+  logic [NUM_HOSTS-1:0] line_ready[NODES];
   logic [NUM_HOSTS-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] ej_credit[NODES];
 
   // Router ports of every node, for the route checks
@@ -88,6 +99,7 @@ module ck_net_tb;
   ck_net_pkt_t sending[NODES][NUM_HOSTS];
   bit busy[NODES][NUM_HOSTS];
   int unsigned flit_index[NODES][NUM_HOSTS];
+  longint unsigned started[NODES][NUM_HOSTS];  // cycle of the header
   ck_vc_t send_vc[NODES][NUM_HOSTS];
   bit data_turn[NODES][NUM_HOSTS];  // A1 next when set
   int unsigned held[NODES][NUM_HOSTS][NUM_VCS];  // packets in the router's host input buffer
@@ -102,6 +114,14 @@ module ck_net_tb;
   int unsigned rx_index[NODES][NUM_HOSTS];
   longint unsigned last_delivery;
 
+  // Ejection buffer and write channel
+  ck_net_eject_t eject_pkts[NODES][$];  // in header order
+  int unsigned eject_occupancy[NODES];
+  int unsigned eject_headers[NODES];
+  int unsigned eject_rank[NODES][NUM_HOSTS];  // header order of the packet on each host output
+  int unsigned eject_occupancy_q[NODES];
+  int unsigned eject_rank_q[NODES][NUM_HOSTS];
+
   // Counters, fixed in size
   bit measuring;
   longint unsigned delivered_flits;
@@ -112,6 +132,10 @@ module ck_net_tb;
   longint unsigned escape_drops;
   longint unsigned link_flits[NUM_LINKS];
   longint unsigned credit_wait[NUM_HOSTS];  // a packet queued, none can go for want of a credit
+  longint unsigned read_beats;
+  longint unsigned write_beats;
+  longint unsigned eject_stalls;  // host output holding a flit not taken
+  longint unsigned eject_level;
 
   // CLOCK
   initial begin
@@ -328,8 +352,16 @@ module ck_net_tb;
   // SOURCES
   // Each host input sends the oldest queued packet that has a credit, so the testbench itself
   // blocks nothing. Ordered packets all use D0 and so keep their order.
+  function automatic int sendable(input int unsigned n, input int unsigned h);
+    for (int k = 0; k < queue[n][h].size(); k++) if (pick_vc(n, h, queue[n][h][k]) >= 0) return k;
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     for (int n = 0; n < NODES; n++) begin
+      int next[NUM_HOSTS];
+      bit may_start[NUM_HOSTS];
+      bit may_send[NUM_HOSTS];
       if (!node_rst_n[n]) begin
         inj_valid[n] <= '0;
         continue;
@@ -352,7 +384,11 @@ module ck_net_tb;
         end
       end
 
+      // Credits back from the host inputs
       for (int h = 0; h < NUM_HOSTS; h++) begin
+        next[h] = -1;
+        may_start[h] = 1;
+        may_send[h] = 1;
         if (inj_free_valid[n][h]) begin
           if (held[n][h][inj_free_vc[n][h]] == 0)
             fail($sformatf("node %0d host input %0d freed VC %0d that holds nothing", n, h,
@@ -360,22 +396,50 @@ module ck_net_tb;
           else held[n][h][inj_free_vc[n][h]]--;
         end
         if (!busy[n][h]) begin
-          for (int k = 0; k < queue[n][h].size(); k++) begin
-            int vc;
-            vc = pick_vc(n, h, queue[n][h][k]);
-            if (vc < 0) continue;
-            sending[n][h] = queue[n][h][k];
-            queue[n][h].delete(k);
-            send_vc[n][h] = ck_vc_t'(vc);
-            if (!sending[n][h].ordered) data_turn[n][h] = ck_ref_vc_kind(ck_vc_t'(vc)) == KIND_A0;
-            held[n][h][vc]++;
-            busy[n][h] = 1;
-            flit_index[n][h] = 0;
-            break;
-          end
-          if (!busy[n][h] && queue[n][h].size() != 0 && measuring) credit_wait[h]++;
+          next[h] = sendable(n, h);
+          if (next[h] < 0 && queue[n][h].size() != 0 && measuring) credit_wait[h]++;
         end
-        if (busy[n][h]) begin
+      end
+
+      // One AXI read channel
+      // The payload of the packet whose header left first goes on, one flit a cycle. A header
+      // leaves only when its payload can follow in the next cycle, because a router output
+      // joined to a packet whose payload waits is lost to every other input.
+      if (axi_ends) begin
+        int stream;
+        int starter;
+        stream = -1;
+        for (int h = 0; h < NUM_HOSTS; h++)
+          if (busy[n][h] && flit_index[n][h] != 0 &&
+              (stream < 0 || started[n][h] < started[n][stream]))
+            stream = h;
+        starter = -1;
+        if (stream < 0 || flit_index[n][stream] == PAYLOAD) begin
+          for (int h = 0; h < NUM_HOSTS; h++)
+            if (next[h] >= 0 && (starter < 0 ||
+                                 queue[n][h][next[h]].id < queue[n][starter][next[starter]].id))
+              starter = h;
+        end
+        for (int h = 0; h < NUM_HOSTS; h++) begin
+          may_send[h]  = h == stream;
+          may_start[h] = h == starter;
+        end
+      end
+
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (next[h] >= 0 && may_start[h]) begin
+          int vc;
+          vc = pick_vc(n, h, queue[n][h][next[h]]);
+          sending[n][h] = queue[n][h][next[h]];
+          queue[n][h].delete(next[h]);
+          send_vc[n][h] = ck_vc_t'(vc);
+          if (!sending[n][h].ordered) data_turn[n][h] = ck_ref_vc_kind(ck_vc_t'(vc)) == KIND_A0;
+          held[n][h][vc]++;
+          busy[n][h] = 1;
+          flit_index[n][h] = 0;
+          started[n][h] = cycle;
+        end
+        if (busy[n][h] && (flit_index[n][h] == 0 || may_send[h])) begin
           ck_flit_t flit;
           if (flit_index[n][h] == 0) begin
             flit = header_flit(sending[n][h], send_vc[n][h]);
@@ -385,6 +449,7 @@ module ck_net_tb;
             flit.poison = 1'b0;
             flit.vc = send_vc[n][h];
             flit.data = payload_word(sending[n][h].id, flit_index[n][h]);
+            if (measuring) read_beats++;
           end
           inj_valid[n][h] <= 1'b1;
           inj_flit[n][h]  <= flit;
@@ -399,21 +464,43 @@ module ck_net_tb;
   end
 
   // SINKS
-  // Every host output is taken at line rate, and the credit of a packet goes back in the cycle
-  // after its tail.
+  // At line rate every host output is taken at once, and the credit of a packet goes back in
+  // the cycle after its tail. With axi_ends the payload of both outputs goes through a buffer of
+  // eject_buffer flits to one write channel, and a packet's credit goes back in the cycle after
+  // its last payload flit is written.
+  for (genvar n = 0; n < NODES; n++) begin : g_sink
+    always_comb begin
+      logic [NUM_HOSTS-1:0] payload;
+      for (int h = 0; h < NUM_HOSTS; h++) payload[h] = ej_valid[n][h] && !ej_flit[n][h].head;
+      ej_ready[n] = line_ready[n];
+
+      // Two payload flits and room for one: the older packet goes first
+      if (axi_ends && line_ready[n] != '0 && payload == '1 &&
+          eject_occupancy_q[n] >= eject_buffer)
+        ej_ready[n] = eject_rank_q[n][0] < eject_rank_q[n][1] ? 2'b01 : 2'b10;
+    end
+  end
+
   always @(posedge clk) begin
     for (int n = 0; n < NODES; n++) begin
+      logic [NUM_HOSTS-1:0][NUM_VCS-1:0][CREDIT_CNT_W-1:0] credit;
       if (!node_rst_n[n]) begin
-        ej_ready[n]  <= '0;
-        ej_credit[n] <= '0;
-        rx_index[n]  = '{0, 0};
+        line_ready[n] <= '0;
+        ej_credit[n]  <= '0;
+        rx_index[n]   = '{0, 0};
+        eject_pkts[n].delete();
+        eject_occupancy[n] = 0;
+        eject_occupancy_q[n] <= 0;
         continue;
       end
-      ej_ready[n] <= '1;
+      line_ready[n] <= '1;
+      credit = '0;
       for (int h = 0; h < NUM_HOSTS; h++) begin
         ck_flit_t flit;
-        ej_credit[n][h] <= '0;
-        if (!(ej_valid[n][h] && ej_ready[n][h])) continue;
+        if (!(ej_valid[n][h] && ej_ready[n][h])) begin
+          if (measuring && ej_valid[n][h] && n < N) eject_stalls++;
+          continue;
+        end
         flit = ej_flit[n][h];
         if (measuring) delivered_flits++;
         if (rx_index[n][h] == 0) begin
@@ -448,6 +535,20 @@ module ck_net_tb;
             end
           end
           rx_index[n][h] = 1;
+
+          // Header-only packets are done at once
+          if (axi_ends) begin
+            if (header.hdr.route.len == 0) begin
+              credit[h][flit.vc] += 1;
+              rx_index[n][h] = 0;
+              delivered_packets++;
+              last_delivery = cycle;
+            end else begin
+              eject_pkts[n].push_back('{host: h, vc: flit.vc, len: header.hdr.route.len,
+                                        taken: 0, written: 0});
+              eject_rank[n][h] = eject_headers[n]++;
+            end
+          end
         end else begin
           if (flit.head)
             fail($sformatf("node %0d output H%0d: header inside packet %0d", n, h,
@@ -459,14 +560,59 @@ module ck_net_tb;
             fail($sformatf("packet %0d: tail %0d on flit %0d", receiving[n][h].id, flit.tail,
                            rx_index[n][h]));
           rx_index[n][h]++;
+          if (axi_ends) begin
+            int k;
+            k = 0;
+            while (k < eject_pkts[n].size() &&
+                   !(eject_pkts[n][k].host == h && eject_pkts[n][k].taken < eject_pkts[n][k].len))
+              k++;
+            if (k == eject_pkts[n].size()) begin
+              fail($sformatf("node %0d output H%0d: payload of packet %0d beyond its length", n,
+                             h, receiving[n][h].id));
+            end else begin
+              ck_net_eject_t entry;
+              entry = eject_pkts[n][k];
+              entry.taken++;
+              eject_pkts[n][k] = entry;
+              eject_occupancy[n]++;
+            end
+          end
           if (flit.tail || rx_index[n][h] > PAYLOAD) begin
-            ej_credit[n][h][flit.vc] <= CREDIT_CNT_W'(1);
+            if (!axi_ends) credit[h][flit.vc] += 1;
             rx_index[n][h] = 0;
             delivered_packets++;
             last_delivery = cycle;
           end
         end
       end
+
+      // Write channel, oldest packet first
+      if (axi_ends) begin
+        for (int k = 0; k < eject_pkts[n].size(); k++) begin
+          ck_net_eject_t entry;
+          entry = eject_pkts[n][k];
+          if (entry.taken == entry.written) continue;
+          entry.written++;
+          eject_occupancy[n]--;
+          if (measuring) write_beats++;
+          if (entry.written == entry.len) begin
+            credit[entry.host][entry.vc] += 1;
+            eject_pkts[n].delete(k);
+          end else begin
+            eject_pkts[n][k] = entry;
+          end
+          break;
+        end
+        if (eject_occupancy[n] > eject_buffer)
+          fail($sformatf("node %0d: %0d flits in an ejection buffer of %0d", n,
+                         eject_occupancy[n], eject_buffer));
+        if (measuring && n < N) eject_level += eject_occupancy[n];
+      end
+
+      // The ready of the next cycle reads these, so they change only at the clock edge.
+      eject_occupancy_q[n] <= eject_occupancy[n];
+      eject_rank_q[n] <= eject_rank[n];
+      ej_credit[n] <= credit;
     end
   end
 
@@ -556,6 +702,9 @@ module ck_net_tb;
       rc[n] = '0;
       tokens[n] = 0;
       next_port[n] = 0;
+      eject_occupancy[n] = 0;
+      eject_headers[n] = 0;
+      eject_rank[n] = '{0, 0};
       for (int h = 0; h < NUM_HOSTS; h++) begin
         busy[n][h] = 0;
         data_turn[n][h] = 0;
@@ -629,7 +778,17 @@ module ck_net_tb;
     $display("adaptive hops dropped to escape %0.2f %%",
              adaptive_hops + escape_drops == 0 ? 0.0 :
                  100.0 * real'(escape_drops) / real'(adaptive_hops + escape_drops));
-    $display("accepted load: %0.1f %% of bisection capacity, network alone", 100.0 * share);
+    if (axi_ends) begin
+      $display("AXI read beats %0.1f %% and write beats %0.1f %% of cycles, host outputs holding a flit not taken %0.1f %%, ejection buffer %0.1f flits on average",
+               100.0 * real'(read_beats) / real'(cycles) / real'(N),
+               100.0 * real'(write_beats) / real'(cycles) / real'(N),
+               100.0 * real'(eject_stalls) / real'(cycles) / real'(N * NUM_HOSTS),
+               real'(eject_level) / real'(cycles) / real'(N));
+      $display("accepted load: %0.1f %% of bisection capacity, one AXI read and one write channel per node, ejection buffer of %0d flits",
+               100.0 * share, eject_buffer);
+    end else begin
+      $display("accepted load: %0.1f %% of bisection capacity, network alone", 100.0 * share);
+    end
   endfunction
 
   // MAIN
@@ -652,6 +811,10 @@ module ck_net_tb;
     escape_drops = 0;
     link_flits = '{default: 0};
     credit_wait = '{default: 0};
+    read_beats = 0;
+    write_beats = 0;
+    eject_stalls = 0;
+    eject_level = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("x=%d", X)) X = 4;
     if (!$value$plusargs("y=%d", Y)) Y = 4;
@@ -661,6 +824,8 @@ module ck_net_tb;
     if (!$value$plusargs("window=%d", window_cycles)) window_cycles = 17000;
     if (!$value$plusargs("ordered_pct=%d", ordered_pct)) ordered_pct = 26;
     if (!$value$plusargs("offered_pct=%d", offered_pct)) offered_pct = 100;
+    axi_ends = $test$plusargs("axi");
+    if (!$value$plusargs("eject_buffer=%d", eject_buffer)) eject_buffer = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     if (!$value$plusargs("progress_watchdog=%d", progress_watchdog)) progress_watchdog = 20_000;
     if (!$value$plusargs("drain=%d", drain_limit)) drain_limit = 100_000;
@@ -668,9 +833,11 @@ module ck_net_tb;
     N = X * Y * Z;
     if (N > NODES || N < 2) $fatal(1, "a %0d x %0d x %0d torus does not fit this build of %0d nodes", X, Y, Z, NODES);
     void'($urandom(seed));
-    $display("test net_load seed %0d, %0d x %0d x %0d torus, PHY latency %0d each way, %0d %% ordered, offered %s",
+    $display("test net_load seed %0d, %0d x %0d x %0d torus, PHY latency %0d each way, %0d %% ordered, offered %s, host ends %s",
              seed, X, Y, Z, latency, ordered_pct,
-             offered_pct >= 100 ? "full" : $sformatf("%0d %% of bisection capacity", offered_pct));
+             offered_pct >= 100 ? "full" : $sformatf("%0d %% of bisection capacity", offered_pct),
+             axi_ends ? $sformatf("one AXI read and one write channel, ejection buffer of %0d flits", eject_buffer) :
+                 "at line rate");
     configure();
     bring_up();
 
@@ -705,6 +872,9 @@ module ck_net_tb;
           if (held[n][h][v] != 0)
             fail($sformatf("node %0d host input %0d VC %0d: %0d packet slots never freed", n, h, v,
                            held[n][h][v]));
+    for (int n = 0; n < N; n++)
+      if (eject_pkts[n].size() != 0)
+        fail($sformatf("node %0d: %0d packets never written", n, eject_pkts[n].size()));
     finish_test();
   end
 
