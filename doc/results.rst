@@ -250,6 +250,139 @@ We measured the following at the host ends:
   similar change gave 46.9 % before the network bench existed). The fourth attempt measured such
   a send side (see Fourth attempt).
 
+Ceiling with ideal host ends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The network bench can give each node host ends that behave as one AXI read and one AXI write
+channel and are ideal in every other respect (``+axi``, with ``+eject_buffer=B``). Memory answers
+at once, and no command, message or tracker limit applies. The traffic is that of the line-rate
+rows: maximum packets, 26 % ordered on D0 and the rest adaptive DATA on A0 and A1, each host input
+sending its oldest queued packet that has a credit. The model is as follows:
+
+- A node sends at most one payload flit per cycle over H0 and H1 together, and headers do not
+  count against that budget. The budget goes oldest first. The packet whose header left first
+  sends its payload one flit per cycle without a gap, and a header leaves only when its payload
+  can follow in the next cycle. The next header therefore goes on the other host input in the
+  cycle of the last payload flit before it. Of two host inputs that could start a packet, the one
+  holding the older packet starts.
+- Headers are taken from both host outputs at once. Payload flits of both outputs go into one
+  buffer of B flits, and the write channel takes one flit per cycle from it, oldest packet first
+  in the order of their headers. A payload flit is taken only if it fits in the buffer after
+  that cycle's write, so at B = 0 a flit is taken only in the cycle in which it is written. When
+  both outputs hold a payload flit and only one fits, the flit of the older packet is taken.
+- A packet's credit goes back to its host output and VC in the cycle after its last payload flit
+  is written. A header-only packet returns its credit in the cycle after its header is taken,
+  but this traffic has none.
+
+One payload flit per cycle bounds a node at 9/8 flit per cycle with headers, which is 58.1 % of
+bisection capacity. Each host output has the router's 4 packet credits per class, so a node holds
+at most 64 payload flits at its host ends, and the runs at B = 128 and 512 are identical.
+
+These figures were measured on the RTL of ``1650040`` with the bench of ``18c7b71``, as accepted
+load in % of bisection capacity over 17,000 cycles after 3,000 of warm-up. No packet was lost,
+duplicated or reordered in any row, and every header took a route that the reference model
+allows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - seed 12
+     - seed 112
+     - seed 212
+     - mean
+   * - ``net_432_axi_b0_load_<seed>``
+     - 48.5 %
+     - 47.8 %
+     - 48.3 %
+     - 48.2 %
+   * - ``net_432_axi_b32_load_<seed>``
+     - 52.2 %
+     - 52.0 %
+     - 52.0 %
+     - 52.1 %
+   * - ``net_432_axi_b128_load_<seed>``
+     - 52.6 %
+     - 52.8 %
+     - 51.2 %
+     - 52.2 %
+   * - ``net_432_axi_b512_load_<seed>``
+     - 52.6 %
+     - 52.8 %
+     - 51.2 %
+     - 52.2 %
+   * - ``net_432_axi_b0_offered_55_<seed>``
+     - 54.8 %
+     - 54.7 %
+     - 54.8 %
+     - 54.8 %
+   * - ``net_432_axi_b32_offered_55_<seed>``
+     - 55.0 %
+     - 54.9 %
+     - 55.0 %
+     - 55.0 %
+   * - ``net_432_axi_b128_offered_55_<seed>``
+     - 55.0 %
+     - 54.9 %
+     - 55.0 %
+     - 55.0 %
+   * - ``net_432_axi_b512_offered_55_<seed>``
+     - 55.0 %
+     - 54.9 %
+     - 55.0 %
+     - 55.0 %
+
+With one AXI master per node the torus accepts at most 52.8 % of bisection capacity at full
+offered load (``net_432_axi_b128_load_112``), and 52.2 % on average over the three seeds at the
+best buffer size. That is below 55 % at every B, so on this design the 55 % target cannot be
+met with the specified host interface, even by host ends that lose nothing of their own.
+
+- At B = 0 a host output holds a flit that is not taken in 17.6 to 18.6 % of cycles, and the write
+  channel is busy in 82.3 to 83.6 % of cycles. At B = 32 the write channel is busy in 89.6 to
+  89.9 %, and at B = 128 in 88.4 to 91.0 %, with the buffer holding 20 to 24 flits on average.
+  Beyond 32 flits the mean moves by a tenth of a point, less than the spread between seeds.
+- With 55 % offered the same host ends carry the whole offer (54.7 to 55.0 %), the write channel
+  busy in 94.2 to 94.7 % of cycles. At full load the nodes offer all that their read channels
+  can send, 58.1 %, and the accepted load falls to about 52 %, so the network degrades past
+  saturation instead of holding 55 %. The host inputs then wait for a credit in 12.9 to 16.5 % of
+  cycles at B = 32 and above and in 22.7 to 24.6 % at B = 0, so the excess backs up from the write
+  channels through the links to the senders.
+
+The ceiling depends on the router. On this RTL the network alone carries 58.8 % at seed 12
+(``net_432_load_12``, the same run cycle for cycle with the bench before this model) and 61.1 % at
+seed 112 (``net_432_load_112``, bench before this model), against 66.1 % at seed 12 on the RTL of
+``e6c1a5d``. The loss comes with the registered
+switch bid (``54295d2``). On its parent ``04f4d6a`` the rows ``net_432_load_12`` and
+``net_432_axi_b128_load_12`` give 66.1 and 54.7 %, and on ``54295d2`` 58.8 and 52.6 %, as on this
+RTL. The same bench and rows on the RTL of ``e6c1a5d`` give the following at full load:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - seed 12
+     - seed 112
+     - seed 212
+     - mean
+   * - ``net_432_axi_b0_load_<seed>``
+     - 51.4 %
+     -
+     -
+     -
+   * - ``net_432_axi_b32_load_<seed>``
+     - 54.7 %
+     - 55.3 %
+     - 53.9 %
+     - 54.6 %
+   * - ``net_432_axi_b128_load_<seed>``
+     - 54.7 %
+     - 55.0 %
+     - 55.1 %
+     - 54.9 %
+
+On that router the ceiling at B = 128 reaches 55 % at two of three seeds and misses it on
+average by 0.1 point, so even there the target leaves no margin for losses in the interface.
+
 Early credits
 ~~~~~~~~~~~~~
 
