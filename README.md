@@ -134,12 +134,13 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | link control words per 9-flit packet at light load, with and without early credits | none set | 1.98 and 1.98 | `link_light_load` |
 | longest silence of an idle link with `PWR_IDLE` at zero, 6,000 cycles | under the 1,024-cycle loss-of-sync limit | 271 cycles, no retrain | `link_idle_keepalive`, `top_link_quiet` |
 | demand to first flit when it arrives while the link asks for low power | none set | 4 cycles (the request is withdrawn) | `link_lp_late_demand`, `link_unit_lp_withdraw` |
-| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.8 % over 190,000 cycles, no loss, duplication or deadlock (on `b054d32`, before the AXI read port registers); over 17,000 cycles 46.7, 47.5 and 45.6 % at seeds 12, 112 and 212 with the AXI read port registers (`0f40ae4`), against 47.6, 47.0 and 47.0 % without them (`35d69db`); 48.0 % over 190,000 cycles on `c2c0ccf`, before the early credit rule | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
+| 4 x 4 x 2 torus, accepted load at full offered load, adaptive mode | 55 % of bisection capacity | 47.5 % over 190,000 cycles, no loss, duplication or deadlock (on `1650040`, see the note under this table); 47.8 % on `b054d32`, before the AXI read port registers; over 17,000 cycles 46.7, 47.5 and 45.6 % at seeds 12, 112 and 212 with the AXI read port registers (`0f40ae4`), against 47.6, 47.0 and 47.0 % without them (`35d69db`); 48.0 % over 190,000 cycles on `c2c0ccf`, before the early credit rule | `make torus` (`torus_432_load`), `torus_432_load_short`, `torus_432_ordered_short` |
 | 4 x 4 x 2 torus, accepted against offered load, adaptive mode, 17,000 cycles, seeds 12, 112 and 212 | none set | accepted 30.4 to 30.5 % with 30 % offered, 38.7 to 39.2 % with 40 %, 41.3 to 42.3 % with 45 %, 42.5 to 43.4 % with 50 %, 43.3 to 44.9 % with 55 %, 45.2 to 45.6 % with 60 % and 47.2 to 49.1 % at full load, never above the full-load figure (on the RTL of `e6c1a5d`) | `torus_432_offered_<load>_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus at full offered load, host ends, mean over nodes | none set | AXI read beats in 80.1, 83.6 and 82.1 % of cycles, write beats in 80.1, 83.3 and 81.8 %, each host output holding a flit the interface does not take in 16.8 to 19.0 % of cycles (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `torus_432_offered_100_<seed>` |
-| 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 66.1, 67.1 and 66.4 % of bisection capacity at full offered load, 55.0 % at all three seeds with 55 % offered; no loss, duplication, reordering or illegal route (seeds 12, 112, 212, on the RTL of `e6c1a5d`) | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
-| 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.677, transpose 0.659 (24 nodes send), complement 0.532, nearest neighbour 0.954, hot spot 0.220; no loss, duplication or deadlock (on `b054d32`, before the AXI read port registers) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
-| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | -0.1 % (no loss): 47.6 % without and 47.6 % with errors (100,000-cycle windows, same seed, 88 words with injected errors, 2,318 words replayed, on `b054d32`); 2.0 % on an earlier design, within the drift between windows | `make torus` (`torus_432_load_errors`) |
+| 4 x 4 x 2 torus of routers and links alone, host ports fed and drained at line rate | none set | 58.8 % (seed 12) and 61.1 % (seed 112) of bisection capacity at full offered load on `1650040`; 66.1, 67.1 and 66.4 % on the RTL of `e6c1a5d`, before the registered switch bid, and 55.0 % at all three seeds with 55 % offered there; no loss, duplication, reordering or illegal route | `net_432_load_<seed>`, `net_432_offered_55_<seed>` in `dv/torus/long.list` |
+| 4 x 4 x 2 torus of routers and links alone with host ends of one AXI read and one AXI write channel per node (one payload flit a cycle each way, ejection buffer of B flits) | none set | at full offered load 48.2 % at B = 0, 52.1 % at B = 32 and 52.2 % at B = 128 and 512 (mean of seeds 12, 112, 212, best row 52.8 %); 55.0 % accepted with 55 % offered at B = 32 and above; on `1650040` | `net_432_axi_b<B>_load_<seed>`, `net_432_axi_b<B>_offered_55_<seed>` in `dv/torus/long.list` |
+| 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.667, transpose 0.662 (24 nodes send), complement 0.529, nearest neighbour 0.968, hot spot 0.212; no loss, duplication or deadlock (on `1650040`, see the note under this table) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
+| 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | -1.3 % (no loss): 47.3 % without and 47.9 % with errors (100,000-cycle windows, same seed, 89 words with injected errors, 2,248 words replayed, on `1650040`); 2.0 % on an earlier design, within the drift between windows | `make torus` (`torus_432_load_errors`) |
 | setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +491.0 ps (705,506 cells, 151,318 um2) on `097d4ee`, whose RTL lands; +352.3 ps on `b054d32`, before the AXI read port registers | `make synth` |
 | idle power over power under load | at most 10 % | 14.1 % on `097d4ee`, whose RTL lands (38.42 mW load, 5.41 mW idle); 14.1 % on `b054d32` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
@@ -246,14 +247,19 @@ given under Formal proofs in Measurements and investigations.
 
 A section named below is one of Measurements and investigations unless another document is named.
 
-- The 4 x 4 x 2 torus accepts 47.8 % of bisection capacity against the 55 % target (`make torus`,
-  `torus_432_load`, on `b054d32`, before the AXI read port registers, and 48.0 % at best on
-  `c2c0ccf`), the limits found being the host ends, the split of each input buffer's 21 packet
-  credits between ten VCs and the buffer's size (see Torus throughput).
+- The 4 x 4 x 2 torus accepts 47.5 % of bisection capacity against the 55 % target (`make torus`,
+  `torus_432_load`, on `1650040`, and 48.0 % at best on `c2c0ccf`). The target cannot be met with
+  the specified host interface. The same routers and links with host ends that behave like one
+  ideal AXI read and one ideal AXI write channel per node accept at most 52.2 % (mean of three
+  seeds, best row 52.8 %), because one payload flit a cycle at each end caps a node at 58.1 % and
+  the write channel's back-pressure reaches the senders (see Ceiling with ideal host ends).
+- The registered switch bid (`54295d2`) lowered the routers and links alone from 66.1 % to 58.8 %
+  of bisection capacity at full offered load (`net_432_load_12`), and the ceiling with ideal host
+  ends from 54.7 % to 52.6 % at the same seed, while the single router still meets its 85 % target.
+  The bid was registered for the clock (see Ceiling with ideal host ends).
 - The AXI read port registers add two cycles to each payload read, and `torus_432_load_short` gave
   46.6 % on average over seeds 12, 112 and 212 with them against 47.2 % without, within the spread
-  between seeds. `make torus` was not rerun on the design that lands, so its figures are those of
-  `b054d32`.
+  between seeds.
 - Idle power is 14.1 % of loaded power against the 10 % target (`make power` on `097d4ee`, whose RTL
   lands), because idle power is nearly all leakage and the 25 fake SRAM macros leak 3.22 mW whatever
   their state (see Power).
@@ -303,10 +309,6 @@ A section named below is one of Measurements and investigations unless another d
   they fall due).
 - A DATA block delivered twice to one tracker entry is not detected, because the entry keeps a count
   of blocks, not a map of up to 4,096 of them, and the network delivers every packet once.
-- `ck_eject` raises `drop_pkt` once a cycle and keeps up to 11 more drops pending (asserted in
-  simulation). Dropped requests, dropped responses and answers that match no message at the sender
-  can arrive in the same cycle, so more than one drop a cycle sustained over about a dozen cycles
-  would lose counts. No test drives such a run.
 - A REPLAY marker that arrives while the receiving end is still training only ends its training, so
   the words resent behind it draw a NAK and a second replay. Nothing is lost, but it costs an extra
   replay.
@@ -319,8 +321,6 @@ A section named below is one of Measurements and investigations unless another d
   not finish in several minutes.
 - Link recovery after an ACK timeout, a repeated NAK or a keepalive is not covered by the proofs,
   because those timers run 128 to 256 cycles.
-- `ck_vcalloc_reduced` is not simulated as a top, so its tie-off of ports 1 to 7 is not exercised
-  (see Reduced sizes in Implementation and test flow).
 - Lint waives 17 truncated connection indexes in `ck_inject` and 68 in `ck_eject` for the reduced
   tops only (`syn/pnr_reduced.vlt`), because the index widths follow the full configuration, not the
   table sizes.
@@ -337,10 +337,6 @@ A section named below is one of Measurements and investigations unless another d
   CI time and build options).
 - The two-node rows for the link, power and host gaps ran in `.ci/run`, and those that failed there
   pass since their fixes (see Two-node rows for the link, power and host gaps).
-- The assertions of `ck_xbar` and `ck_inject_cmdq` sit in generate blocks in the middle of the
-  module rather than at its end.
-- Known failures (xfail): `link_wake_replay_s100004` never places its first bit error, because its
-  search for the last payload word before idle finds none at that seed and does not fail by itself.
 - The two-node link rows with errors can end with no command checked after a recovery or replay, and
   then fail, because that check needs an empty command port at the moment. Nine seeds did so on
   `35d69db` (see Seed sweep). With the AXI read port registers the timing moved and those four rows
