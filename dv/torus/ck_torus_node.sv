@@ -33,6 +33,8 @@ module ck_torus_node
   longint unsigned cmd_empty_cycles;  // no command shown
   longint unsigned sends_open;  // accepted commands without a send completion
   longint unsigned sends_open_sum;  // summed once a cycle
+  longint unsigned send_wait_sum;  // cycles from acceptance to send completion, summed
+  longint unsigned send_done_count;
 
   // DESIGN
   ck_torus_dut u_dut (
@@ -196,6 +198,10 @@ module ck_torus_node
         env.model.now = cycle;
         m = env.model.on_completion(node_index, cpl, when);
         if (!cpl.recv && sends_open != 0) sends_open--;
+        if (m != null && !cpl.recv && m.accepted) begin
+          send_wait_sum += when - m.accept_cycle;
+          send_done_count++;
+        end
         if (m != null) begin
           if (cpl.recv && cpl.status != ST_SEQ_GAP) check_received(m);
           if (!cpl.recv && !m.bad && m.src == node_index && env.outstanding[m.src][m.sconn] != 0)
@@ -239,6 +245,8 @@ module ck_torus_node
     cmd_empty_cycles = 0;
     sends_open = 0;
     sends_open_sum = 0;
+    send_wait_sum = 0;
+    send_done_count = 0;
     forever begin
       @(posedge clk);
       while (env != null && env.apb_ops[node_index].size() != 0) run_access();

@@ -58,6 +58,44 @@ package ck_torus_probe_pkg;
     LINK_COUNTERS
   } ck_probe_link_e;
 
+  // Per node, what each message holds. The sums add the occupancy once a cycle, the full
+  // counts add a cycle in which the resource is at its size.
+  typedef enum int unsigned {
+    HOLD_CYCLES,
+    HOLD_CMD_USED,          // commands queued, all queues
+    HOLD_CMD_FULL,          // a queue at its depth
+    HOLD_WINDOW_USED,       // messages outstanding, all connections
+    HOLD_WINDOW_FULL,       // a connection at its window
+    HOLD_WINDOW_CONN_FULL,  // connections at their window, summed
+    HOLD_WINDOW_CONNS,      // enabled connections, summed
+    HOLD_TABLE_USED,        // message table entries
+    HOLD_TABLE_FULL,
+    HOLD_TABLE_UNSENT,      // payload or RTS not all injected
+    HOLD_TABLE_CTS_WAIT,    // RTS out, no CTS
+    HOLD_TABLE_SENDING,     // CTS in, DATA not all injected
+    HOLD_TABLE_UNANSWERED,  // all injected, no ACK
+    HOLD_TABLE_ANSWERED,    // answered, completion not yet taken
+    HOLD_STAGE_USED,        // staging slots reserved
+    HOLD_STAGE_FULL,
+    HOLD_STAGE_NO_ROOM,     // less than a maximum packet free
+    HOLD_READS_USED,        // read bursts issued, last beat not in
+    HOLD_READS_FULL,
+    HOLD_WRITES_USED,       // write bursts issued, no response
+    HOLD_WRITES_FULL,
+    HOLD_TRACKER_USED,
+    HOLD_TRACKER_FULL,
+    HOLD_TRACKER_DATA_WAIT, // rendezvous, DATA still due
+    HOLD_TRACKER_WRITING,   // write responses outstanding
+    HOLD_TRACKER_DONE,      // complete, in its list, not yet released
+    HOLD_TRACKER_HELD,      // released, write responses outstanding
+    HOLD_ISSUED,            // messages issued
+    HOLD_RTS_SENT,
+    HOLD_CTS_TAKEN,
+    HOLD_CTS_WAIT_SUM,      // cycles from RTS injected to CTS taken, summed
+    HOLD_RELEASED,          // send completions taken from the table
+    HOLD_COUNTERS
+  } ck_probe_hold_e;
+
   localparam int unsigned PROBE_COUNT_W = 32;
 
   // A waiting cycle blamed on joined outputs is shared between the outputs wanted, in units of
@@ -74,6 +112,7 @@ package ck_torus_probe_pkg;
     ck_probe_count_t [NUM_PORTS-1:0][NUM_PORTS-1:0] joined_to;  // [input][output wanted]
     ck_probe_count_t [NODE_COUNTERS-1:0] node;
     ck_probe_count_t [NUM_LINKS-1:0][LINK_COUNTERS-1:0] link;
+    ck_probe_count_t [HOLD_COUNTERS-1:0] hold;
   } ck_probe_t;
 endpackage
 
@@ -81,8 +120,11 @@ module ck_torus_probe
   import ck_pkg::*;
   import ck_torus_probe_pkg::*;
 #(
-    parameter int unsigned ENTRIES   = 64,
-    parameter int unsigned MAX_READS = 8
+    parameter ck_cfg_t CFG = CK_CFG_DEFAULT,
+    localparam int unsigned ENTRIES = CFG.xfer_entries,
+    localparam int unsigned MAX_READS = CFG.axi_max_reads,
+    localparam int unsigned TRACKERS = CFG.tracker_entries,
+    localparam int unsigned STAGE_SLOTS = CFG.axi_max_reads * MAX_PAYLOAD
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
@@ -132,14 +174,45 @@ module ck_torus_probe
     input  logic                                              pkt_ready,
     input  logic                                              pkt_host,
     input  logic             [NUM_HOSTS-1:0]                   pkt_credit,
+    // RESOURCES HELD PER MESSAGE
+    input  logic [$clog2(CFG.cmd_queue_depth+1)-1:0]           cmd_count[4],
+    input  ck_sconn_t        [CFG.send_conns-1:0]              sconn,
+    input  logic             [4:0]                             conn_outstanding[CFG.send_conns],
+    input  logic                                              entry_sent[ENTRIES],
+    input  logic                                              entry_answered[ENTRIES],
+    input  logic                                              issue_fire,
+    input  logic                                              rts_sent_valid,
+    input  logic             [XFER_W-1:0]                      rts_sent_entry,
+    input  logic                                              cts_valid,
+    input  logic             [XFER_W-1:0]                      cts_entry,
+    input  logic                                              table_release,
+    input  logic             [$clog2(STAGE_SLOTS+1)-1:0]       stage_free,
+    input  logic             [$clog2(MAX_READS+1)-1:0]         reads,
+    input  logic             [$clog2(CFG.axi_max_writes+1)-1:0] writes,
+    input  logic             [TRACKER_W:0]                     tracker_free,
+    input  logic             [TRACKERS-1:0]                    tracker_data_wait,
+    input  logic             [TRACKERS-1:0][4:0]               tracker_writes,
+    input  logic             [TRACKERS-1:0]                    tracker_done,
+    input  logic             [TRACKERS-1:0]                    tracker_held,
     output ck_probe_t                                          probe
 );
 
   bit enabled;
+  bit counting;
   int unsigned reads_out;
   logic [NUM_PORTS-1:0] sending;  // joined last cycle, outcome known from this cycle's read
+  ck_probe_t stall;
+  ck_probe_count_t [HOLD_COUNTERS-1:0] held;
+  int unsigned now;
+  int unsigned rts_cycle[ENTRIES];
 
   initial enabled = $test$plusargs("breakdown");
+  initial counting = $test$plusargs("occupancy");
+
+  always_comb begin
+    probe = stall;
+    probe.hold = held;
+  end
 
   function automatic bit is_adaptive(input ck_vc_t vc);
     return ck_vc_kind(vc) == KIND_A0 || ck_vc_kind(vc) == KIND_A1;
@@ -233,12 +306,12 @@ module ck_torus_probe
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      probe <= ck_probe_t'(0);
+      stall <= ck_probe_t'(0);
       reads_out <= 0;
       sending <= '0;
     end else if (enabled) begin
       ck_probe_t next;
-      next = probe;
+      next = stall;
       next.credit_wait = '0;
 
       // ROUTER INPUTS
@@ -281,7 +354,7 @@ module ck_torus_probe
           slots = '0;
           for (int vc = 0; vc < NUM_VCS; vc++) slots += 16'(occupancy[p][vc]);
           next.used_slots[p] = slots;
-          next.held_flits[p] = probe.held_flits[p] + 16'(in_valid[p]) - 16'(read_valid[p]);
+          next.held_flits[p] = stall.held_flits[p] + 16'(in_valid[p]) - 16'(read_valid[p]);
         end
       end
 
@@ -332,7 +405,99 @@ module ck_torus_probe
       end
       if (nack_sent) next.node[NODE_NACKS] += 1;
       if (pkt_valid && !pkt_ready && !pkt_credit[pkt_host]) next.node[NODE_INJECT_CREDIT] += 1;
-      probe <= next;
+      stall <= next;
+    end
+  end
+
+  // A window setting of zero acts as one and one above the largest as the largest, as in
+  // ck_inject_msg.
+  function automatic int unsigned window_limit(input logic [4:0] window);
+    if (window == '0) return 1;
+    if (32'(window) > CFG.max_window) return CFG.max_window;
+    return 32'(window);
+  endfunction
+
+  // RESOURCES HELD PER MESSAGE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= '0;
+      now  <= 0;
+    end else if (counting) begin
+      ck_probe_count_t [HOLD_COUNTERS-1:0] next;
+      int unsigned used;
+      int unsigned full;
+      next = held;
+      now <= now + 1;
+      next[HOLD_CYCLES] += 1;
+
+      // Command queues
+      used = 0;
+      full = 0;
+      for (int q = 0; q < 4; q++) begin
+        used += 32'(cmd_count[q]);
+        if (32'(cmd_count[q]) >= CFG.cmd_queue_depth) full = 1;
+      end
+      next[HOLD_CMD_USED] += used;
+      next[HOLD_CMD_FULL] += full;
+
+      // Send windows
+      used = 0;
+      full = 0;
+      for (int c = 0; c < CFG.send_conns; c++) begin
+        if (!sconn[c].enable) continue;
+        next[HOLD_WINDOW_CONNS] += 1;
+        used += 32'(conn_outstanding[c]);
+        if (32'(conn_outstanding[c]) >= window_limit(sconn[c].window)) full++;
+      end
+      next[HOLD_WINDOW_USED] += used;
+      next[HOLD_WINDOW_CONN_FULL] += full;
+      next[HOLD_WINDOW_FULL] += 32'(full != 0);
+
+      // Message table, each entry in one state
+      used = 0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        ck_probe_hold_e state;
+        if (!entry_valid[e]) continue;
+        used++;
+        if (entry_answered[e]) state = HOLD_TABLE_ANSWERED;
+        else if (entry_sent[e]) state = HOLD_TABLE_UNANSWERED;
+        else if (entry_rdv[e] && entry_cts[e]) state = HOLD_TABLE_SENDING;
+        else if (entry_rdv[e] && entry_rts_out[e]) state = HOLD_TABLE_CTS_WAIT;
+        else state = HOLD_TABLE_UNSENT;
+        next[state] += 1;
+      end
+      next[HOLD_TABLE_USED] += used;
+      next[HOLD_TABLE_FULL] += 32'(used == ENTRIES);
+
+      // Staging and AXI bursts
+      next[HOLD_STAGE_USED] += STAGE_SLOTS - 32'(stage_free);
+      next[HOLD_STAGE_FULL] += 32'(stage_free == '0);
+      next[HOLD_STAGE_NO_ROOM] += 32'(32'(stage_free) < MAX_PAYLOAD);
+      next[HOLD_READS_USED] += 32'(reads);
+      next[HOLD_READS_FULL] += 32'(32'(reads) >= MAX_READS);
+      next[HOLD_WRITES_USED] += 32'(writes);
+      next[HOLD_WRITES_FULL] += 32'(32'(writes) >= CFG.axi_max_writes);
+
+      // Receive tracker
+      next[HOLD_TRACKER_USED] += TRACKERS - 32'(tracker_free);
+      next[HOLD_TRACKER_FULL] += 32'(tracker_free == '0);
+      next[HOLD_TRACKER_DATA_WAIT] += $countones(tracker_data_wait);
+      used = 0;
+      for (int t = 0; t < TRACKERS; t++) used += 32'(tracker_writes[t] != '0);
+      next[HOLD_TRACKER_WRITING] += used;
+      next[HOLD_TRACKER_DONE] += $countones(tracker_done & ~tracker_held);
+      next[HOLD_TRACKER_HELD] += $countones(tracker_held);
+
+      // Events and the wait for each CTS
+      next[HOLD_ISSUED] += 32'(issue_fire);
+      next[HOLD_RTS_SENT] += 32'(rts_sent_valid);
+      next[HOLD_RELEASED] += 32'(table_release);
+      if (rts_sent_valid) rts_cycle[rts_sent_entry[$clog2(ENTRIES)-1:0]] <= now;
+      if (cts_valid) begin
+        next[HOLD_CTS_TAKEN] += 1;
+        next[HOLD_CTS_WAIT_SUM] += now - rts_cycle[cts_entry[$clog2(ENTRIES)-1:0]];
+      end
+      held <= next;
     end
   end
 
@@ -343,8 +508,7 @@ endmodule
 // leaves the probes out.
 `ifndef CK_TORUS_DUMP
 bind ck_icn ck_torus_probe #(
-    .ENTRIES  (CFG.xfer_entries),
-    .MAX_READS(CFG.axi_max_reads)
+    .CFG(CFG)
 ) u_probe (
     .clk           (clk),
     .rst_n         (rst_n_sync),
@@ -392,6 +556,25 @@ bind ck_icn ck_torus_probe #(
     .pkt_ready     (u_inject.pkt_ready),
     .pkt_host      (u_inject.pkt.host),
     .pkt_credit    (u_inject.u_send.pkt_credit),
+    .cmd_count        (u_inject.u_cmdq.queue_count),
+    .sconn            (u_inject.sconn),
+    .conn_outstanding (u_inject.u_msg.conn_outstanding),
+    .entry_sent       (u_inject.u_msg.entry_sent),
+    .entry_answered   (u_inject.u_msg.entry_answered),
+    .issue_fire       (u_inject.issue_fire),
+    .rts_sent_valid   (u_inject.rts_sent_valid),
+    .rts_sent_entry   (u_inject.rts_sent_entry),
+    .cts_valid        (u_inject.cts_valid),
+    .cts_entry        (u_inject.cts_entry),
+    .table_release    (u_inject.u_msg.take_entry),
+    .stage_free       (u_inject.stage_free),
+    .reads            (u_inject.u_fetch.reads),
+    .writes           (u_eject.u_wr.burst_count),
+    .tracker_free     (u_eject.u_msg.free_count),
+    .tracker_data_wait(u_eject.u_msg.u_trk.rdv_open_q),
+    .tracker_writes   (u_eject.u_msg.u_trk.outstanding_q),
+    .tracker_done     (u_eject.u_msg.u_trk.done),
+    .tracker_held     (u_eject.u_msg.u_trk.held_q),
     .probe         ()
 );
 `endif

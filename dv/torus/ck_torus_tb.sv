@@ -67,13 +67,16 @@ module ck_torus_tb;
   logic [5:0] links_used;
   int unsigned node_errors[NODES];
   int unsigned host_errors[NODES];
-  longint unsigned host_activity[NODES][5];  // read beats, write beats, command stalls, no command, open sends summed
+  // Read beats, write beats, command stalls, no command, open sends summed, acceptance to send
+  // completion summed, send completions
+  longint unsigned host_activity[NODES][7];
   longint unsigned wall_start;
   bit memory_check;
   bit memory_checked[NODES];
 
   // STALL PROBES
   bit breakdown;
+  bit occupancy;
   ck_probe_t probes[NODES];
   longint unsigned credit_waits[NUM_LINKS][3];  // VC-cycles: all, room downstream, slots full too
   typedef enum int unsigned {
@@ -263,7 +266,8 @@ module ck_torus_tb;
       host_errors[n] = u_node.u_mem.errors + u_node.u_apb.errors + u_node.u_cmd.errors;
       host_activity[n] = '{u_node.u_mem.read_beats, u_node.u_mem.write_beats,
                            u_node.cmd_stall_cycles, u_node.cmd_empty_cycles,
-                           u_node.sends_open_sum};
+                           u_node.sends_open_sum, u_node.send_wait_sum,
+                           u_node.send_done_count};
     end
 
     // Activity of one node for power, between a start cycle and a stop cycle
@@ -617,6 +621,7 @@ module ck_torus_tb;
     for (int d = 0; d < 3; d++) dim_used[d] = DIMS[d] > 1;
     adaptive = $test$plusargs("adaptive");
     breakdown = $test$plusargs("breakdown");
+    occupancy = $test$plusargs("occupancy");
     credit_waits = '{default: 0};
     credit_place = '{default: 0};
     credit_cycles = 0;

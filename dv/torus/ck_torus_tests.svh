@@ -108,7 +108,7 @@ endfunction
 typedef struct {
   longint unsigned link_flits[NODES][NUM_LINKS];
   logic [31:0] port[NODES][NUM_PORTS][3];  // flit_out, escape_entry, stall
-  longint unsigned host[NODES][5];
+  longint unsigned host[NODES][7];
   longint unsigned cycle;
   ck_probe_t probe[NODES];
   longint unsigned credit[NUM_LINKS][3];
@@ -394,6 +394,102 @@ function automatic void breakdown_report(input ck_torus_sample_t first,
   end
 endfunction
 
+// RESOURCES HELD PER MESSAGE
+// Mean occupancy and share of cycles at the size of each table a message holds, per node, with
+// the mean and the worst node. Sizes come from the configuration, windows from the test.
+function automatic real hold_delta(input ck_torus_sample_t first, input ck_torus_sample_t last,
+                                   input int unsigned n, input ck_probe_hold_e index);
+  return real'(32'(last.probe[n].hold[index] - first.probe[n].hold[index]));
+endfunction
+
+localparam int unsigned HOLD_COLUMNS = 16;
+
+typedef real ck_hold_row_t[HOLD_COLUMNS];
+
+function automatic void hold_table(input string title, input string heading,
+                                   input ck_hold_row_t value[NODES], input int unsigned columns);
+  real sum[HOLD_COLUMNS];
+  real worst[HOLD_COLUMNS];
+  string line;
+  for (int k = 0; k < columns; k++) begin
+    sum[k] = 0.0;
+    worst[k] = value[0][k];
+  end
+  $display("%s", title);
+  $display("  node  %s", heading);
+  for (int n = 0; n < N; n++) begin
+    line = "";
+    for (int k = 0; k < columns; k++) begin
+      line = {line, $sformatf(" %8.2f", value[n][k])};
+      sum[k] += value[n][k];
+      if (value[n][k] > worst[k]) worst[k] = value[n][k];
+    end
+    $display("  %4d %s", n, line);
+  end
+  line = "";
+  for (int k = 0; k < columns; k++) line = {line, $sformatf(" %8.2f", sum[k] / real'(N))};
+  $display("  mean %s", line);
+  line = "";
+  for (int k = 0; k < columns; k++) line = {line, $sformatf(" %8.2f", worst[k])};
+  $display("  max  %s", line);
+endfunction
+
+function automatic void occupancy_report(input ck_torus_sample_t first,
+                                         input ck_torus_sample_t last);
+  ck_hold_row_t used[NODES];
+  ck_hold_row_t full[NODES];
+  ck_hold_row_t timing[NODES];
+  ck_probe_hold_e used_index[HOLD_COLUMNS];
+  ck_probe_hold_e full_index[7];
+  used_index = '{HOLD_CMD_USED, HOLD_WINDOW_USED, HOLD_TABLE_USED, HOLD_TABLE_UNSENT,
+                 HOLD_TABLE_CTS_WAIT, HOLD_TABLE_SENDING, HOLD_TABLE_UNANSWERED,
+                 HOLD_TABLE_ANSWERED, HOLD_STAGE_USED, HOLD_READS_USED, HOLD_WRITES_USED,
+                 HOLD_TRACKER_USED, HOLD_TRACKER_DATA_WAIT, HOLD_TRACKER_WRITING,
+                 HOLD_TRACKER_DONE, HOLD_TRACKER_HELD};
+  full_index = '{HOLD_CMD_FULL, HOLD_WINDOW_FULL, HOLD_TABLE_FULL, HOLD_STAGE_FULL,
+                 HOLD_STAGE_NO_ROOM, HOLD_READS_FULL, HOLD_WRITES_FULL};
+  for (int n = 0; n < N; n++) begin
+    real cycles;
+    real conns;
+    real issued;
+    real cts;
+    real sends;
+    cycles = hold_delta(first, last, n, HOLD_CYCLES);
+    conns = hold_delta(first, last, n, HOLD_WINDOW_CONNS);
+    issued = hold_delta(first, last, n, HOLD_ISSUED);
+    cts = hold_delta(first, last, n, HOLD_CTS_TAKEN);
+    sends = real'(last.host[n][6] - first.host[n][6]);
+    foreach (used[n][k]) used[n][k] = hold_delta(first, last, n, used_index[k]) / cycles;
+    foreach (full[n][k]) full[n][k] = 0.0;
+    foreach (full_index[k])
+      full[n][k] = 100.0 * hold_delta(first, last, n, full_index[k]) / cycles;
+    full[n][7] = 100.0 * hold_delta(first, last, n, HOLD_TRACKER_FULL) / cycles;
+    full[n][8] = conns == 0.0 ? 0.0
+        : 100.0 * hold_delta(first, last, n, HOLD_WINDOW_CONN_FULL) / conns;
+    foreach (timing[n][k]) timing[n][k] = 0.0;
+    timing[n][0] = 1000.0 * issued / cycles;
+    timing[n][1] = 1000.0 * hold_delta(first, last, n, HOLD_RELEASED) / cycles;
+    timing[n][2] = issued == 0.0 ? 0.0 : hold_delta(first, last, n, HOLD_TABLE_USED) / issued;
+    timing[n][3] = cts == 0.0 ? 0.0 : hold_delta(first, last, n, HOLD_CTS_WAIT_SUM) / cts;
+    timing[n][4] = sends == 0.0 ? 0.0 : real'(last.host[n][5] - first.host[n][5]) / sends;
+    timing[n][5] = cts;
+  end
+  $display("resources held per message, sizes: %0d command queues of %0d, %0d connections with a window of %0d, %0d message table entries, %0d staging slots, %0d read and %0d write bursts, %0d tracker entries",
+           CK_CFG_DEFAULT.cmd_queues, CK_CFG_DEFAULT.cmd_queue_depth, N - 1, env_h.window,
+           CK_CFG_DEFAULT.xfer_entries, CK_CFG_DEFAULT.axi_max_reads * MAX_PAYLOAD,
+           CK_CFG_DEFAULT.axi_max_reads, CK_CFG_DEFAULT.axi_max_writes,
+           CK_CFG_DEFAULT.tracker_entries);
+  hold_table("mean occupancy: commands queued, messages outstanding on all windows, message table entries and those unsent, waiting for CTS, sending DATA, waiting for ACK, answered; staging slots, read bursts, write bursts, tracker entries and those waiting for DATA, with writes out, complete in list, released with writes out",
+             "    cmdq   window    table   unsent cts-wait  sending ack-wait answered    stage    reads   writes  tracker trk-data trk-write trk-done trk-held",
+             used, HOLD_COLUMNS);
+  hold_table("% of cycles full: a command queue, a connection window, message table, staging, staging with less than a maximum packet free, read bursts, write bursts, tracker; % of connection-cycles at the window",
+             "    cmdq   window    table    stage  no-room    reads   writes  tracker conn-win",
+             full, 9);
+  hold_table("messages issued and released per 1,000 cycles, mean cycles in the message table (occupancy over issue rate), mean cycles from RTS injected to CTS taken, mean cycles from command accepted to send completion, CTS taken",
+             "  issued released  table-t  rts-cts  cmd-cpl      cts",
+             timing, 6);
+endfunction
+
 real accepted_rate;  // flits per cycle per node of the last window
 
 task automatic measure(input int unsigned cycles, output real share);
@@ -418,6 +514,7 @@ task automatic measure(input int unsigned cycles, output real share);
            per_node, 100.0 * share);
   load_report(first, last);
   if (breakdown) breakdown_report(first, last);
+  if (occupancy) occupancy_report(first, last);
 endtask
 
 task automatic test_load();
