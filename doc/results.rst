@@ -250,6 +250,121 @@ We measured the following at the host ends:
   similar change gave 46.9 % before the network bench existed). The fourth attempt measured such
   a send side (see Fourth attempt).
 
+What caps the full node
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The occupancy probes (``+occupancy``) add up, once a cycle, how much of each table that a message
+holds is in use, and count the cycles in which it is at its size in the configuration struct. We
+ran ``torus_432_offered_50_12``, ``_112`` and ``_212`` with ``+occupancy`` added, on ``07a36d8``
+(the RTL of ``1650040``). They accepted 44.1, 43.0 and 42.1 % of bisection capacity. The figures
+below cover the 17,000-cycle measured window. Each is the mean over the 32 nodes at seeds 12, 112
+and 212, and the worst node is the largest value at any of the three seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - resource
+     - size
+     - mean occupancy
+     - worst node
+     - % of cycles full
+     - worst node
+   * - command queue entries
+     - 4 queues of 8
+     - 1.3, 1.6, 1.7
+     - 12.2
+     - 1.8, 1.2, 1.9 (a queue at 8)
+     - 40.6
+   * - send window slots, all connections
+     - 8 on each of 31 connections
+     - 17.0, 16.4, 17.9
+     - 37.5
+     - 0, 0, 0 (any connection at 8)
+     - 0
+   * - message table entries
+     - 64
+     - 17.0, 16.4, 17.9
+     - 37.5
+     - 0, 0, 0.2
+     - 6.5
+   * - of which waiting for a CTS
+     -
+     - 1.8, 1.9, 1.9
+     - 3.2
+     -
+     -
+   * - of which sending DATA after the CTS
+     -
+     - 7.7, 7.2, 8.3
+     - 20.6
+     -
+     -
+   * - of which sent, waiting for the ACK
+     -
+     - 5.6, 5.3, 5.6
+     - 11.2
+     -
+     -
+   * - staging slots
+     - 64 (8 reads of 8 beats)
+     - 57.1, 56.0, 56.7
+     - 60.8
+     - 16.3, 16.3, 17.9 (none free); 74.2, 71.2, 73.1 (less than a maximum packet free)
+     - 42.7; 87.1
+   * - AXI read bursts
+     - 8
+     - 2.6, 2.9, 2.3
+     - 5.8
+     - 9.0, 12.7, 7.9
+     - 39.4
+   * - AXI write bursts awaiting a response
+     - 8
+     - 1.5, 1.5, 1.4
+     - 2.3
+     - 0, 0, 0
+     - 0
+   * - receive tracker entries
+     - 256
+     - 12.2, 11.6, 12.8
+     - 18.2
+     - 0, 0, 0
+     - 0
+   * - of which with write responses outstanding
+     -
+     - 1.5, 1.4, 1.4
+     - 2.2
+     -
+     -
+
+A rendezvous message waits 548, 577 and 609 cycles on average from its RTS leaving the sender to
+its CTS arriving there (969 at the worst node). A command takes 2,601, 2,427 and 2,653 cycles from
+acceptance to its send completion (4,717 at the worst node). Each node issues 6.3 to 6.4 messages
+per 1,000 cycles and releases 5.0 to 5.3, so the backlog grows through the window.
+
+Only the staging buffer is near its size. A slot is reserved when its payload read is issued and
+freed when its flit leaves for the router host input, so by Little's law a beat holds its slot for
+the occupancy over the read beat rate: 57.1 / 0.750 = 76 cycles at seed 12, and 56.0 / 0.733 = 76
+and 56.7 / 0.717 = 79 cycles at seeds 112 and 212. With 64 slots and 76 cycles the node reads at
+most 64 / 76 = 0.84 beats per cycle, which is 0.95 flits per cycle with a header per 8 beats, or
+49 % of the 1.9375 flits per cycle of bisection capacity. That agrees with the 47 to 49 % measured
+at full load (``torus_432_offered_100_<seed>``, on the RTL of ``e6c1a5d``). The other tables stay
+far from their sizes. The message table holds 0.0064 messages per cycle x 2,700 cycles = 17 entries
+because its round trips are long, not because it is short of entries.
+
+The runs were repeated with ``+breakdown`` as well, with the same accepted figures. No read is
+outstanding in 23.5 to 26.8 % of cycles, and the head of the send queue waits for a host-input
+credit in 26.0 to 28.7 % of cycles. A burst is in flight for 28 cycles (2.6 bursts at 0.094 bursts
+per cycle), so about 48 of the 76 cycles are spent waiting to be injected. Command issue also waits
+for message room at a host port in 24.5 to 29.0 % of cycles, because a message holds its place in
+the two-entry message queue until its last read is issued.
+
+The 55 % target needs 1.066 flits, or 0.947 payload beats, per cycle per node. At 76 cycles per
+beat that takes 0.947 x 76 = 72 slots, 9 reads of 8 beats, and at about the measured fill of
+89 %, 80 slots (10 reads). With 64 slots a beat must leave within 64 / 0.947 = 68 cycles, and at the
+measured fill within 60, so the wait for injection must fall from about 48 cycles to 32 to 40. More slots
+help only if the wait does not grow with them, and since the send queue's head waits for a credit
+in over a quarter of cycles, the shorter wait is the change we expect to work.
+
 Early credits
 ~~~~~~~~~~~~~
 
