@@ -194,6 +194,7 @@ module ck_torus_probe
     input  logic             [TRACKERS-1:0][4:0]               tracker_writes,
     input  logic             [TRACKERS-1:0]                    tracker_done,
     input  logic             [TRACKERS-1:0]                    tracker_held,
+    input  logic             [TRACKERS-1:0]                    tracker_unused,
     output ck_probe_t                                          probe
 );
 
@@ -485,7 +486,8 @@ module ck_torus_probe
       used = 0;
       for (int t = 0; t < TRACKERS; t++) used += 32'(tracker_writes[t] != '0);
       next[HOLD_TRACKER_WRITING] += used;
-      next[HOLD_TRACKER_DONE] += $countones(tracker_done & ~tracker_held);
+      // A freed entry keeps its done flag until it is allocated again
+      next[HOLD_TRACKER_DONE] += $countones(tracker_done & ~tracker_held & ~tracker_unused);
       next[HOLD_TRACKER_HELD] += $countones(tracker_held);
 
       // Events and the wait for each CTS
@@ -575,6 +577,7 @@ bind ck_icn ck_torus_probe #(
     .tracker_writes   (u_eject.u_msg.u_trk.outstanding_q),
     .tracker_done     (u_eject.u_msg.u_trk.done),
     .tracker_held     (u_eject.u_msg.u_trk.held_q),
+    .tracker_unused   (u_eject.u_msg.u_trk.free_q),
     .probe         ()
 );
 `endif
