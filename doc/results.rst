@@ -256,7 +256,8 @@ What caps the full node
 The occupancy probes (``+occupancy``) add up, once a cycle, how much of each table that a message
 holds is in use, and count the cycles in which it is at its size in the configuration struct. We
 ran ``torus_432_offered_50_12``, ``_112`` and ``_212`` with ``+occupancy`` added, on ``07a36d8``
-(the RTL of ``1650040``). They accepted 44.1, 43.0 and 42.1 % of bisection capacity. The figures
+(the RTL of ``1650040``), and again on ``0261b35``, which corrects one tracker count and gave the
+same figures otherwise. They accepted 44.1, 43.0 and 42.1 % of bisection capacity. The figures
 below cover the 17,000-cycle measured window. Each is the mean over the 32 nodes at seeds 12, 112
 and 212, and the worst node is the largest value at any of the three seeds.
 
@@ -333,6 +334,12 @@ and 212, and the worst node is the largest value at any of the three seeds.
      -
      - 1.5, 1.4, 1.4
      - 2.2
+     -
+     -
+   * - of which complete, waiting for release in sequence (on ``0261b35``)
+     -
+     - 1.7, 1.6, 1.8
+     - 3.8
      -
      -
 
