@@ -252,7 +252,10 @@ A section named below is one of Measurements and investigations unless another d
   the specified host interface. The same routers and links with host ends that behave like one
   ideal AXI read and one ideal AXI write channel per node accept at most 52.2 % (mean of three
   seeds, best row 52.8 %), because one payload flit a cycle at each end caps a node at 58.1 % and
-  the write channel's back-pressure reaches the senders (see Ceiling with ideal host ends).
+  the write channel's back-pressure reaches the senders (see Ceiling with ideal host ends). In the
+  full node the 64-slot staging buffer sets the limit at about 49 %, because each payload beat
+  holds its slot for 76 to 79 cycles, about 48 of them waiting at the send queue's head for a
+  host-input credit (`torus_432_offered_50_<seed>` with `+occupancy`, see What caps the full node).
 - The registered switch bid (`54295d2`) lowered the routers and links alone from 66.1 % to 58.8 %
   of bisection capacity at full offered load (`net_432_load_12`), and the ceiling with ideal host
   ends from 54.7 % to 52.6 % at the same seed, while the single router still meets its 85 % target.
