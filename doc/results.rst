@@ -250,7 +250,6 @@ We measured the following at the host ends:
   similar change gave 46.9 % before the network bench existed). The fourth attempt measured such
   a send side (see Fourth attempt).
 
-<<<<<<< HEAD
 Ceiling with ideal host ends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -283,23 +282,10 @@ These figures were measured on the RTL of ``1650040`` with the bench of ``18c7b7
 load in % of bisection capacity over 17,000 cycles after 3,000 of warm-up. No packet was lost,
 duplicated or reordered in any row, and every header took a route that the reference model
 allows.
-=======
-What caps the full node
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The occupancy probes (``+occupancy``) add up, once a cycle, how much of each table that a message
-holds is in use, and count the cycles in which it is at its size in the configuration struct. We
-ran ``torus_432_offered_50_12``, ``_112`` and ``_212`` with ``+occupancy`` added, on ``07a36d8``
-(the RTL of ``1650040``), and again on ``0261b35``, which corrects one tracker count and gave the
-same figures otherwise. They accepted 44.1, 43.0 and 42.1 % of bisection capacity. The figures
-below cover the 17,000-cycle measured window. Each is the mean over the 32 nodes at seeds 12, 112
-and 212, and the worst node is the largest value at any of the three seeds.
->>>>>>> occupancy
 
 .. list-table::
    :header-rows: 1
 
-<<<<<<< HEAD
    * - rows
      - seed 12
      - seed 112
@@ -396,7 +382,21 @@ RTL. The same bench and rows on the RTL of ``e6c1a5d`` give the following at ful
 
 On that router the ceiling at B = 128 reaches 55 % at two of three seeds and misses it on
 average by 0.1 point, so even there the target leaves no margin for losses in the interface.
-=======
+
+What caps the full node
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The occupancy probes (``+occupancy``) add up, once a cycle, how much of each table that a message
+holds is in use, and count the cycles in which it is at its size in the configuration struct. We
+ran ``torus_432_offered_50_12``, ``_112`` and ``_212`` with ``+occupancy`` added, on ``07a36d8``
+(the RTL of ``1650040``), and again on ``0261b35``, which corrects one tracker count and gave the
+same figures otherwise. They accepted 44.1, 43.0 and 42.1 % of bisection capacity. The figures
+below cover the 17,000-cycle measured window. Each is the mean over the 32 nodes at seeds 12, 112
+and 212, and the worst node is the largest value at any of the three seeds.
+
+.. list-table::
+   :header-rows: 1
+
    * - resource
      - size
      - mean occupancy
@@ -504,7 +504,6 @@ beat that takes 0.947 x 76 = 72 slots, 9 reads of 8 beats, and at about the meas
 measured fill within 60, so the wait for injection must fall from about 48 cycles to 32 to 40. More slots
 help only if the wait does not grow with them, and since the send queue's head waits for a credit
 in over a quarter of cycles, the shorter wait is the change we expect to work.
->>>>>>> occupancy
 
 Early credits
 ~~~~~~~~~~~~~
