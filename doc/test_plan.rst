@@ -31,8 +31,9 @@ with its bench and seed.
      - ``ck_inject``, ``ck_eject``, ``ck_csr``
      - the network interface and the registers
    * - ``dv/router_alloc``, ``dv/router_unit``, ``dv/crc``
-     - allocators, ``ck_ibuf``, the sideword
-     - unit checks of the hardest pieces
+     - allocators, ``ck_vcalloc_reduced``, ``ck_ibuf``, the sideword
+     - unit checks of the hardest pieces, and the reduced layout top of the VC allocator with
+       input port 0 driven and ports 1 to 7 checked silent
    * - ``dv/formal``
      - ``ck_link``, ``ck_eject``, ``ck_router``
      - rows of the link, eject and router benches that run the concurrent forms of the proofs
@@ -360,6 +361,10 @@ instance of the unit hits it, in any bench.
      - ``ck_inject``
      - 1
      - ``top_sconn_reset_queued``
+   * - two or three packets dropped in one cycle, counted at once (``c_drop_two_or_more``)
+     - ``ck_eject``
+     - 1
+     - ``eject_unit_drop_load``
    * - OKAY, SLVERR and DECERR on AXI reads (``c_read_okay``, ``c_read_slverr``,
        ``c_read_decerr``)
      - ``ck_inject``
