@@ -461,10 +461,15 @@ ck_eject_reduced    ``eject_unit_reduced_nack``     the tracker of 64 entries fi
                                                     messages refused or placed
 ck_csr_reduced      ``csr_reduced_first_cycle``     the first access after reset to every counter and
                                                     to every entry of both tables
+ck_vcalloc_reduced  ``vcalloc_reduced_random``      input port 0 driven as an input buffer would drive
+                    (also ``_random_2``, ``_age``,  it, with routes from the reference model and
+                    ``_reset``)                     credits modelled, against the routing, class,
+                                                    dateline, escape and age rules, with ports 1 to 7
+                                                    checked silent in every cycle
 ==================  ==============================  ==================================================
 
-``ck_vcalloc_reduced`` keeps the default configuration, which the allocator bench
-(``dv/router_alloc``) tests, but its tie-off of input ports 1 to 7 is not simulated.
+``ck_vcalloc_reduced`` keeps the default configuration, so it is simulated as a top of its own
+(``dv/router_alloc/ck_vcalloc_reduced_tb.sv``) rather than through a unit bench file list.
 
 The runs were made one at a time on two cores, beside two other layouts, on a machine loaded
 to about twice its eight cores. Cells and area are counted as in the table of full-size units
