@@ -269,6 +269,7 @@
       logic        expected_error[16];
       logic [31:0] mask;
       longint unsigned started;
+      int unsigned     reads;
       write = '{default: 1'b0};
       wdata = '{default: '0};
       addr = '{default: REG_ID};
@@ -301,7 +302,10 @@
           fail($sformatf("node 1 back-to-back read %0d at %h: %h, expected %h", k, addr[k],
                          rdata[k], expected[k]));
       end
-      if (cycle - started > 2 * 10 + 2)
+      // Two cycles an access, and one wait state on each read
+      reads = 0;
+      for (int k = 0; k < 10; k++) reads += int'(!write[k]);
+      if (cycle - started > 2 * 10 + reads + 2)
         fail($sformatf("node 1 ten back-to-back accesses took %0d cycles", cycle - started));
     end
 

@@ -259,8 +259,9 @@
 
   // Started between two edges while link l of node n shows a REPLAY marker or its first word
   // after training on phy_tx, so the access phase and the command's valid fall in the next
-  // cycle. The APB slave must answer without a wait state, and the command must be taken at once
-  // where the command port is empty, queue 0 has room and the host ports are never held.
+  // cycle. The APB slave must answer the read after its one wait state, and the command must be
+  // taken at once where the command port is empty, queue 0 has room and the host ports are never
+  // held.
   task automatic access_after_replay(input int n, input int l, input bit recovery);
     logic [31:0]     status;
     logic [1:0]      state;
@@ -275,7 +276,7 @@
     m = send(n, 0, $urandom_range(600, 1));
     apb_read(n, REG_LINK_STATUS, status);
     access_checks++;
-    if ($time - start_time > 15) begin
+    if ($time - start_time > 25) begin
       fail($sformatf("node %0d LINK_STATUS read after a replay took %0t", n,
                      $time - start_time));
     end
