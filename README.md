@@ -74,8 +74,11 @@ active-low reset.
   do not return, and its entry is freed once they do. A receive connection reset closes the
   connection's incomplete entries, which take no more DATA, leave without a completion and are
   freed once their writes are back.
-- APB registers for configuration, connection tables, power idle count and state, error,
-  power and performance counters and one interrupt, with the C header `sw/ck_icn_regs.h`.
+- APB registers for identification (block ID and release, now 0.9), configuration, connection
+  tables, power idle count and state, error, power and performance counters (up to three dropped
+  packets counted in one cycle) and one interrupt, with the C header `sw/ck_icn_regs.h`. A write
+  completes with no wait state and a read with one, because every read source is registered
+  before the read data is merged.
 
 The interface units `ck_inject` and `ck_eject` each run on a clock gated by their own idle
 output and by every input that brings them work. `make formal` proves the properties listed under
@@ -141,8 +144,8 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | 4 x 4 x 2 torus of routers and links alone with host ends of one AXI read and one AXI write channel per node (one payload flit a cycle each way, ejection buffer of B flits) | none set | at full offered load 48.2 % at B = 0, 52.1 % at B = 32 and 52.2 % at B = 128 and 512 (mean of seeds 12, 112, 212, best row 52.8 %); 55.0 % accepted with 55 % offered at B = 32 and above; on `1650040` | `net_432_axi_b<B>_load_<seed>`, `net_432_axi_b<B>_offered_55_<seed>` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, adversarial patterns, adaptive mode, 17,000 cycles | none set | accepted flits per cycle per node: tornado 0.667, transpose 0.662 (24 nodes send), complement 0.529, nearest neighbour 0.968, hot spot 0.212; no loss, duplication or deadlock (on `1650040`, see the note under this table) | `torus_432_<pattern>_load` in `dv/torus/long.list` |
 | 4 x 4 x 2 torus, throughput loss with one flit error per 100,000 flits on every link | at most 5 % | -1.3 % (no loss): 47.3 % without and 47.9 % with errors (100,000-cycle windows, same seed, 89 words with injected errors, 2,248 words replayed, on `1650040`); 2.0 % on an earlier design, within the drift between windows | `make torus` (`torus_432_load_errors`) |
-| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +491.0 ps (705,506 cells, 151,318 um2) on `097d4ee`, whose RTL lands; +352.3 ps on `b054d32`, before the AXI read port registers | `make synth` |
-| idle power over power under load | at most 10 % | 14.1 % on `097d4ee`, whose RTL lands (38.42 mW load, 5.41 mW idle); 14.1 % on `b054d32` | `make power` |
+| setup slack at 2,777 ps, ASAP7 slow corner, before placement | at least 0 | +491.0 ps (705,506 cells, 151,318 um2) on `097d4ee`, before the register read stage, the drop count and the staging and R beat changes; +352.3 ps on `b054d32`, before the AXI read port registers | `make synth` |
+| idle power over power under load | at most 10 % | 14.1 % on `097d4ee`, before the register read stage, the drop count and the staging and R beat changes (38.42 mW load, 5.41 mW idle); 14.1 % on `b054d32` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.7 % (2.19 mW), same run | `make power` |
 | idle power without the leakage of the 24 of 25 macros asleep, over load (outside OpenSTA's model) | none set | 6.0 % (2.32 mW), same run | `make power` |
 | RTL line and branch coverage, every bench but the torus | 90 % each | 98.2 % of lines (2,955 of 3,009), 98.0 % of branches (1,039 of 1,060), 268 runs, on `fe538fb` | `make coverage` |
@@ -151,7 +154,8 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | `.ci/run` on a clean clone with an empty HOME, eight cores | none set | 10 minutes (591 s), 377 passed, 0 failed, on `fe538fb`, beside a layout and a gate-level build | `.ci/run` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
-Cells and area per unit, from `make synth` of `097d4ee`, whose RTL lands. The worst setup path of
+Cells and area per unit, from `make synth` of `097d4ee`, whose RTL differs from the landing design
+in `ck_csr`, `ck_eject` and `ck_inject` (see the note below the table). The worst setup path of
 the block runs inside `ck_inject`, from its command queue to a message FIFO of its fetch stage
 (+491.0 ps). The slack of a unit is that of the worst setup path ending in it.
 
@@ -173,12 +177,16 @@ the block runs inside `ck_inject`, from its command queue to a message FIFO of i
 
 `ck_swalloc` and `ck_ibuf`, whose RTL is that of `b054d32`, came out 1,678 and 581 cells smaller than
 in the synthesis of `b054d32`. Why the flow's synthesis differs between the two runs was not traced.
+Since `097d4ee` the register block reads in two stages, `ck_eject` counts up to three drops a
+cycle, each staging bank's write data is gated by its own write and the R beat register loads only
+on a beat taken. `make synth`, `make power` and `make gate-reset` were not rerun on them.
 
 Units laid out by `make pnr UNIT=name` (ASAP7, corners WC and BC, 2,777 ps), at full size or,
-past 40,000 cells, through the reduced-size tops of `syn/pnr_reduced.sv`. Inputs that come from
-other units and the PHY inputs are timed from the clock pin of one of the unit's own flops, and
-the block's host-side inputs from the ideal clock edge (see Layout in the implementation and test
-flow notes, which also give each run's command, design and run time).
+past 40,000 cells, through the reduced-size tops of `syn/pnr_reduced.sv`. Every port of a unit,
+host-side ports included, is timed from the clock pin of one of the unit's own flops (see Unit
+ports in the implementation and test flow notes, which also give each run's command, design and
+run time). The runs before `7ea1454` timed the outputs and the block's host-side inputs from the
+ideal clock edge, and were not rerun with the present constraints.
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | result |
 |---|---|---|---|---|---|---|
@@ -214,7 +222,7 @@ one target at a time (`make gate-test-<unit>`), on a machine that other jobs loa
 | `ck_eject` | 111,073 | 1 | 1 of 1 | 803 s | 4 s | pass |
 | `ck_inject` | 160,830 | 2 | 1 of 1 | 1,645 s | 4 s | pass (RTL of `c689e55`, whose `ck_inject` lands; the netlist of `b054d32` passed too, build 528 s) |
 
-`make gate-reset` on the netlist of the whole block from `make synth` of `097d4ee`, whose RTL lands
+`make gate-reset` on the netlist of the whole block from `make synth` of `097d4ee`
 (705,506 cells, 25 macro models), in Icarus, as on `b054d32` before it: every control output of `ck_icn` is known from the first cycle
 of reset through the 71 cycles checked.
 
@@ -263,8 +271,8 @@ A section named below is one of Measurements and investigations unless another d
 - The AXI read port registers add two cycles to each payload read, and `torus_432_load_short` gave
   46.6 % on average over seeds 12, 112 and 212 with them against 47.2 % without, within the spread
   between seeds.
-- Idle power is 14.1 % of loaded power against the 10 % target (`make power` on `097d4ee`, whose RTL
-  lands), because idle power is nearly all leakage and the 25 fake SRAM macros leak 3.22 mW whatever
+- Idle power is 14.1 % of loaded power against the 10 % target (`make power` on `097d4ee`, before
+  this design's register and staging changes), because idle power is nearly all leakage and the 25 fake SRAM macros leak 3.22 mW whatever
   their state (see Power).
 - `make pnr` does not pass for every unit, so release 1.0 is not named (see Layout in Implementation
   and test flow).
