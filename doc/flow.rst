@@ -355,9 +355,24 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   its row gives the cells after synthesis and the area and slack after global routing.
 - ``make gate-test GATE_UNIT=ck_swalloc`` passes on the netlist of ``b054d32`` (see Gate-level
   simulation).
+- The ``ck_swalloc`` of ``b054d32`` was laid out again on ``7ea1454`` with every port timed from
+  the reference flop (``make pnr UNIT=ck_swalloc NUM_CORES=2``). The repair after clock tree
+  synthesis added 191 hold buffers, and after global routing the worst setup slack was +14.3 ps
+  (WC) and the worst hold slack +6.1 ps. The worst setup path now runs from ``req[60]``, 700 ps
+  after the reference flop's clock, through about 30 gates (1,955 ps) to the registered pick
+  ``cand_hot``, and no longer to a ``grant`` output. Detailed routing went from 13,826 violations
+  to 8 in six iterations over 109 minutes, on a machine loaded to about twice its cores, and was
+  then killed by the kernel when the machine ran out of memory (12.0 GB peak beside another
+  layout's router), so this run has no figures after detailed routing.
+- A restructure of the path from ``req`` to the pick registers, which decodes each VC's ports in
+  parallel with the picks, cut its logic delay from 1,562 ps to 1,350 ps in OpenSTA on the unit's
+  synthesis netlist (WC, ideal clock). It cost 16 % more cells and 36 ps on the path from ``req``
+  to ``grant``, and its starvation bound proof had not ended when it was stopped, so it did not
+  land.
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
-The whole block after synthesis (``make synth`` of ``097d4ee``, whose RTL lands) has the
+The whole block after synthesis (``make synth`` of ``097d4ee``, before the register read stage,
+the drop count and the staging and R beat changes) has the
 following cells per unit, with macros counted as cells and included in the area. The slack is
 that of the worst setup path ending in the unit at WC, and for ``ck_xbar``, which has no
 registers, of the worst path through it.
