@@ -1420,13 +1420,16 @@ module ck_link_tb;
     if (g_side[1].sink.total_held() != 3)
       fail($sformatf("side 1 holds %0d packets before the forced entry, expected 3",
                      g_side[1].sink.total_held()));
-    // Hold both requests low until both links are idle. A request made while the last payload
-    // word is still on its way is refused by that word, and a refused side asks again only after
-    // its request has been low for a cycle.
+    // Two cycles of request while side 1 still owes the ACK of the last words, which must hold
+    // entry back. Then hold both requests low until both links are idle. A request made while
+    // the last payload word is still on its way is refused by that word, and a refused side asks
+    // again only after its request has been low for a cycle.
     for (int side = 0; side < NUM_SIDES; side++) begin
-      override_value[side] = '{request: 1'b0, wake: 1'b0, ram_sleep: 1'b0};
+      override_value[side] = '{request: 1'b1, wake: 1'b0, ram_sleep: 1'b0};
       override_ctl[side] = 1'b1;
     end
+    repeat (2) @(negedge clk);
+    for (int side = 0; side < NUM_SIDES; side++) override_value[side].request = 1'b0;
     begin
       logic both_idle;
       both_idle = 1'b0;
