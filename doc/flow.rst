@@ -494,7 +494,7 @@ above, and slack is in picoseconds.
 top                 cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing             result
 ==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
 ck_vcalloc_reduced  10,615   1,110.2  42.0 %     701.5     17.2    1038.4      2.4  routed, 0 DRC       pass
-ck_csr_reduced      33,516   4,207.9  45.4 %     625.4     26.7    1007.4      5.0  global route only   not ended
+ck_csr_reduced      38,777   4,650.4  37.1 %     630.7     57.4    1333.9     15.6  routed, 0 DRC       pass
 ck_eject_reduced    50,686   7,632.5  46.8 %     620.7     40.3     976.6      6.3  routed, 0 DRC       pass
 ck_inject_reduced   48,222   9,184.2  27.7 %      63.1   -192.9     748.5   -143.9  routed, 0 DRC       fail
 ==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
@@ -505,7 +505,8 @@ The commands and run times, from the start of synthesis to the end of the report
 top                 command                                                                run time
 ==================  =====================================================================  ===============
 ck_vcalloc_reduced  ``make pnr UNIT=ck_vcalloc_reduced NUM_CORES=2 SYNTH_HIERARCHICAL=0``  62 min
-ck_csr_reduced      ``make pnr UNIT=ck_csr_reduced NUM_CORES=2``                           75 min, stopped
+ck_csr_reduced      ``make pnr UNIT=ck_csr_reduced NUM_CORES=3 CORE_UTIL=30``              about 80 min
+                    ``PLACE_DENS=0.40 HOLD_MARGIN_GRT=25``
 ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=4 HOLD_MARGIN_GRT=25``      59 min from
                                                                                            the first run's
                                                                                            clock tree
@@ -523,6 +524,21 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   slacks to the tenth of a picosecond, and detailed routing again took five iterations (4,575
   violations after the first, then 702, 625, 7 and none), in 27 minutes from synthesis to the
   report.
+- ``ck_csr_reduced`` passes every check of ``syn/pnr_report.tcl`` on ``ae49be4``, whose
+  ``ck_csr`` lands, with every port timed from the reference flop. Before that run we read the
+  global route of the earlier register block (``7ea1454``, the settings of ``04f4d6a``). No layer
+  overflowed, at 13.6 % average use, so the earlier detailed routes were not blocked by global
+  congestion. The APB read multiplexer was the largest single user of routing: 7,803 cells,
+  38 % of the half-perimeter wire length and 33 % of the route guides on M2 to M4, and 40 % to
+  56 % of the guides in the densest region at the middle of the die. The connection tables were
+  not the cause, and at full size (1,984 and 1,664 bits) they stay under 4,096 bits, so no
+  register file macro was needed. The register block now registers each source's read word in
+  the first cycle of a read and merges them in the second (one wait state on reads), which
+  breaks the multiplexer into local pieces.
+- In that run the repair after clock tree synthesis added 1,439 hold buffers, and the repair to
+  25 ps after global routing 5,667 more in 26 minutes. Detailed routing took 50 minutes and five
+  iterations (7,342 violations after the first, then 516, 186, 1 and none), with a peak of
+  11.8 GB, beside two other layouts.
 - ``ck_csr_reduced`` (commit ``0cd5ef3``) needed 2,287 hold buffers after clock tree synthesis,
   and hold was met at both corners through global routing, which ended without overflow at 17 %
   average use. Its figures above are from global-route parasitics. Detailed routing ended its
