@@ -195,9 +195,9 @@ ideal clock edge, and were not rerun with the present constraints.
 | `ck_xbar` | 16,272 | 1,736 | 14 % | +447 / +873 | +183 / +112 | routed, no DRC violation, report passes (`58b7a99`, whose `ck_xbar` lands, `CORE_UTIL=12` for its 4,258 pins) |
 | `ck_link` | 17,492 | 3,981 | 28 % | +765.5 / +1,034.9 | +43.4 / +0.8 | routed, no DRC violation, report passes (`097d4ee`, whose `ck_link` lands, `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25`) |
 | `ck_ibuf` | 20,077 | 7,908 | 37 % | +89.9 / +718.0 | +27.5 / +5.1 | routed, no DRC violation, report passes (`e681407`, whose `ck_ibuf` lands, `CORE_UTIL=35 HOLD_MARGIN_GRT=25`, 3,389 hold buffers) |
-| `ck_swalloc` | 28,677 after synthesis | | | -21.4 / +675.4 | +17.2 / +2.5 | routed, fails setup at WC (`b054d32`, whose `ck_swalloc` lands; second attempt, listed in Known issues) |
+| `ck_swalloc` | 28,677 after synthesis | | | -21.4 / +675.4 | +17.2 / +2.5 | routed, fails setup at WC (`b054d32`, whose `ck_swalloc` lands, earlier constraints; with the present constraints on `7ea1454` +14.3 ps setup and +6.1 ps hold after global routing, and detailed routing killed for lack of memory at 8 violations) |
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes (`3c58291`, whose `ck_vcalloc` lands; the same figures as on `0cd5ef3`) |
-| `ck_csr_reduced` (4 + 4 connections) | 33,516 | 4,208 | 45 % | +625 / +1,007 | +27 / +5.0 | global route without overflow; detailed route stopped with 5,599 violations left (two attempts, listed in Known issues) |
+| `ck_csr_reduced` (4 + 4 connections) | 38,777 | 4,650 | 37 % | +630.7 / +1,333.9 | +57.4 / +15.6 | routed, no DRC violation, report passes (`ae49be4`, whose `ck_csr` lands, `CORE_UTIL=30 PLACE_DENS=0.40 HOLD_MARGIN_GRT=25`, with the present constraints) |
 | `ck_eject_reduced` (4 receive connections, 64 tracker entries) | 50,686 | 7,633 | 47 % | +620.7 / +976.6 | +40.3 / +6.3 | routed, no DRC violation, report passes (`b054d32`, whose `ck_eject` lands; second attempt, `HOLD_MARGIN_GRT=25`) |
 | `ck_inject_reduced` (4 send connections, 4 transfer entries) | 48,222 | 9,184 | 28 % | +63.1 / +748.5 | -192.9 / -143.9 | routed, no DRC violation, fails hold at both corners from the host-side inputs (`6f9948c`, whose `ck_inject` lands; second attempt, `CORE_UTIL=25 PLACE_DENS=0.40 HOLD_BUFFERS=50`, no hold repair after global routing; listed in Known issues) |
 
@@ -276,12 +276,14 @@ A section named below is one of Measurements and investigations unless another d
   their state (see Power).
 - `make pnr` does not pass for every unit, so release 1.0 is not named (see Layout in Implementation
   and test flow).
-  - `ck_swalloc` routes on `b054d32` but fails setup at the slow corner by 21.4 ps at its second
-    attempt (`make pnr UNIT=ck_swalloc NUM_CORES=2`), because the unit run gives 700 ps to the logic
-    on each side of its `req` to `grant` paths and launches `req` 232 ps after the edge.
-  - `ck_csr_reduced` did not end detailed routing in two attempts (`0cd5ef3`, `04f4d6a`), and its
-    best figures are those of global routing (setup +497.2 ps and hold +5.1 ps at WC, no overflow).
-    A third run was stopped before detailed routing to leave memory to the other layouts.
+  - `ck_swalloc` routes on `b054d32` but fails setup at WC by 21.4 ps under the earlier
+    constraints. With every port timed from its own flop (`7ea1454`) global routing left +14.3 ps
+    of setup, on the path from `req` to the registered pick, and +6.1 ps of hold. Detailed routing
+    reached 8 violations and was then killed by the kernel for lack of memory, so the unit has no
+    routed figure with the present constraints.
+  - The layouts of `ck_pwr`, `ck_obuf`, `ck_link`, `ck_ibuf`, `ck_vcalloc_reduced` and
+    `ck_eject_reduced` were made with the earlier constraints, which timed outputs and host-side
+    inputs from the ideal edge, and `ck_eject` has changed since its layout. They were not rerun.
   - `ck_inject_reduced` fails hold after two attempts on `6f9948c`, because its host-side inputs
     (`axi_rsp`, `cmd_req`) are timed from the ideal clock edge while the clock reaches their flops
     400 to 500 ps later, so every input bit that goes to a flop needs that much delay. At
