@@ -604,10 +604,29 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   the first, then 842, 428, 22 and none), with a peak of 18.8 GB. The routed unit meets setup
   (+63.1 ps at WC, on a path from ``cmd_req`` to the ``evt`` output) and fails hold by
   192.9 ps (WC) and 143.9 ps (BC), from ``axi_rsp[82]`` to ``beat_data[78]``.
-- A unit whose inputs come straight from the block's host-side ports cannot meet hold in this
-  flow without several hundred picoseconds of buffers on every such input. The same holds for the
-  block: its host-side inputs are timed from the ideal edge while its clock tree is several
-  hundred picoseconds deep.
+- Timed from the ideal edge, a unit whose inputs come straight from the block's host-side ports
+  needed several hundred picoseconds of buffers on every such input. The constraints now time
+  those ports from the reference flop (see Unit ports), and on ``7ea1454`` the repair after clock
+  tree synthesis of ``ck_inject_reduced`` (``CORE_UTIL=35 PLACE_DENS=0.50``) needed 3,445 buffers
+  where it had needed 13,531.
+- In that run the repair after global routing stopped improving on one pin, ``wd_in[157]`` of a
+  staging macro, fed straight from the R beat register, which also fed the other bank. With a
+  25 ps margin it stayed at -12.9 ps while it added some 5,800 buffers that did not change the
+  worst or total slack, and with a 10 ps margin at -11.6 ps, so the run was stopped both times.
+  Each bank's write data is now gated by that bank's own write (``87b1f66``), so the idle bank's
+  data pins do not toggle and each macro has a net of its own.
+- On ``87b1f66`` the repair after clock tree synthesis stopped improving at -0.9 ps on
+  ``beat_data[12]``, whose D pin took ``axi_rsp`` through the input buffer alone, and added a
+  buffer an iteration without effect for over 2,000 iterations. The R beat register now loads
+  only on a beat taken (``c1897aa``), which keeps it still between beats and puts its load enable
+  between the port and each flop.
+- On ``c1897aa`` at ``CORE_UTIL=35 PLACE_DENS=0.50`` global routing ended with 192 overflows,
+  150 of them on M6. At ``CORE_UTIL=30 PLACE_DENS=0.45`` it ended without overflow, the repair
+  after clock tree synthesis added 2,815 buffers, and the repair to 25 ps after global routing
+  reached only 15.2 ps after 3,270 iterations and 4,459 buffers, still climbing by about a
+  picosecond per thousand. That repair was stopped and the run resumed from the clock tree with
+  the flow's own 5 ps margin, which added 375 buffers and left +66.9 ps of setup and +5.1 ps of
+  hold on global-route parasitics.
 
 Gate-level simulation
 ---------------------
