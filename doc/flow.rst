@@ -626,7 +626,9 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   reached only 15.2 ps after 3,270 iterations and 4,459 buffers, still climbing by about a
   picosecond per thousand. That repair was stopped and the run resumed from the clock tree with
   the flow's own 5 ps margin, which added 375 buffers and left +66.9 ps of setup and +5.1 ps of
-  hold on global-route parasitics.
+  hold on global-route parasitics. Detailed routing had 9,434 violations after its first
+  iteration, at 16 GB, and had not ended when this design landed, so the unit has no routed
+  figure with the present constraints.
 
 Gate-level simulation
 ---------------------

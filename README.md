@@ -151,7 +151,7 @@ built with the assertions of `dv/formal` bound in, and the assertion rows share 
 | RTL line and branch coverage, every bench but the torus | 90 % each | 98.2 % of lines (2,955 of 3,009), 98.0 % of branches (1,039 of 1,060), 268 runs, on `fe538fb` | `make coverage` |
 | test plan cover points | every point hit | 84 of 84 | `make coverage` |
 | `.ci/run` on a clean clone with an empty HOME, two cores (`taskset -c 0,1`) | within 120 minutes, aimed under 100 | 62 minutes (3,747 s), 369 passed, 0 failed, on `8edb507`, other cores loaded (see Known issues) | `.ci/run` |
-| `.ci/run` on a clean clone with an empty HOME, eight cores | none set | 10 minutes (591 s), 377 passed, 0 failed, on `fe538fb`, beside a layout and a gate-level build | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores | none set | 27 minutes (1,607 s), 385 passed, 0 failed, on `fa40e06`, beside two layouts; 10 minutes (591 s) on `fe538fb` beside one layout | `.ci/run` |
 | torus simulation speed, 3 x 3 x 1 and 4 x 4 x 2 | none set | about 610 and 103 cycles per second on a loaded machine | `torus_331_random`, `make torus` |
 
 Cells and area per unit, from `make synth` of `097d4ee`, whose RTL differs from the landing design
@@ -199,7 +199,7 @@ ideal clock edge, and were not rerun with the present constraints.
 | `ck_vcalloc_reduced` (input port 0 of 8) | 10,615 | 1,110 | 42 % | +702 / +1,038 | +17 / +2.4 | routed, no DRC violation, report passes (`3c58291`, whose `ck_vcalloc` lands; the same figures as on `0cd5ef3`) |
 | `ck_csr_reduced` (4 + 4 connections) | 38,777 | 4,650 | 37 % | +630.7 / +1,333.9 | +57.4 / +15.6 | routed, no DRC violation, report passes (`ae49be4`, whose `ck_csr` lands, `CORE_UTIL=30 PLACE_DENS=0.40 HOLD_MARGIN_GRT=25`, with the present constraints) |
 | `ck_eject_reduced` (4 receive connections, 64 tracker entries) | 50,686 | 7,633 | 47 % | +620.7 / +976.6 | +40.3 / +6.3 | routed, no DRC violation, report passes (`b054d32`, whose `ck_eject` lands; second attempt, `HOLD_MARGIN_GRT=25`) |
-| `ck_inject_reduced` (4 send connections, 4 transfer entries) | 48,222 | 9,184 | 28 % | +63.1 / +748.5 | -192.9 / -143.9 | routed, no DRC violation, fails hold at both corners from the host-side inputs (`6f9948c`, whose `ck_inject` lands; second attempt, `CORE_UTIL=25 PLACE_DENS=0.40 HOLD_BUFFERS=50`, no hold repair after global routing; listed in Known issues) |
+| `ck_inject_reduced` (4 send connections, 4 transfer entries) | 48,222 | 9,184 | 28 % | +63.1 / +748.5 | -192.9 / -143.9 | routed, no DRC violation, fails hold at both corners from the host-side inputs (`6f9948c`, earlier constraints, `CORE_UTIL=25 PLACE_DENS=0.40 HOLD_BUFFERS=50`); with the present constraints on `c1897aa`, whose `ck_inject` lands, +66.9 ps setup and +5.1 ps hold after global routing without overflow (`CORE_UTIL=30 PLACE_DENS=0.45`), detailed routing not ended when this landed |
 
 `make gate-test` runs the two-node top-level test `single` (8 KB each way) once per unit, with
 the unit's synthesized netlist in place of its RTL in both nodes, the platform's combinational
@@ -284,13 +284,13 @@ A section named below is one of Measurements and investigations unless another d
   - The layouts of `ck_pwr`, `ck_obuf`, `ck_link`, `ck_ibuf`, `ck_vcalloc_reduced` and
     `ck_eject_reduced` were made with the earlier constraints, which timed outputs and host-side
     inputs from the ideal edge, and `ck_eject` has changed since its layout. They were not rerun.
-  - `ck_inject_reduced` fails hold after two attempts on `6f9948c`, because its host-side inputs
-    (`axi_rsp`, `cmd_req`) are timed from the ideal clock edge while the clock reaches their flops
-    400 to 500 ps later, so every input bit that goes to a flop needs that much delay. At
-    `CORE_UTIL=35` the repair after clock tree synthesis added 13,531 buffers and met hold, but
-    after global routing a staging macro's write data stayed at -11.0 ps and the run was stopped.
-    At `CORE_UTIL=25` that repair gave up at -339 ps, and routed without further repair the unit
-    has hold -192.9 ps (WC) and -143.9 ps (BC) from `axi_rsp` to the R beat register.
+  - `ck_inject_reduced` failed hold on `6f9948c` under the earlier constraints. With the present
+    constraints the flow's hold repair stalled on one pin in two runs, which the staging write-data
+    gate and the R beat register's load enable removed, and a third run at `CORE_UTIL=35` ended
+    global routing with 192 overflows. On `c1897aa`, whose `ck_inject` lands, at `CORE_UTIL=30
+    PLACE_DENS=0.45`, global routing ended without overflow at +66.9 ps setup and +5.1 ps hold,
+    and detailed routing (9,434 violations after its first iteration, 16 GB) had not ended when
+    this landed.
   - `ck_vcalloc_reduced` keeps one input port's logic of eight against the full output state, so the
     fanout on its inputs is lower than in the unit.
 - `make gate-test` covers each unit netlist in its own run, not the whole block at once, which is
@@ -355,5 +355,17 @@ A section named below is one of Measurements and investigations unless another d
   `35d69db` (see Seed sweep). With the AXI read port registers the timing moved and those four rows
   (`top_link_sync_loss_s51_s100001`, `_s52_s100015`, `top_link_latency_max_s45_s100047`,
   `top_link_errors_2000_rdv_s43_s100049`) pass, so they are ordinary rows.
+- A link can send its LP_REQ although the last payload word, arriving a cycle later, has already
+  refused the entry, because the specification drops an unsent request only on demand. The partner
+  then answers LP_ACK and waits out its 512-cycle timeout. Nothing is lost, but the link stays out
+  of low power for that time (seen on `link_lp_entry_credit` at seed 100002 before that test changed).
+- Four reset rows still place their reset at a fixed time and do not check that it hit traffic in
+  flight: `top_rx_timeout` (its SCONN_RESET may come before the RTS leaves), `top_reset_node0`,
+  `top_reset_both` and `top_node_reset`. `eject_unit_first_cycle` passes even if no header is
+  offered in the first cycle after reset.
+- No test offers a command on a send connection in the first cycle after its connection reset, and
+  no top-level test sustains more than one dropped packet a cycle, because requests that match no
+  state pass the check stage at most every other cycle and one response is taken a cycle. The
+  ejection unit bench drives that case (`eject_unit_drop_load`).
 - The link proofs hold `enter_low` at zero, so the replay dropped at low-power entry is checked only
   in simulation, by the rows of the seeds that found it (see Seed sweep).
