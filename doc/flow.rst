@@ -78,9 +78,9 @@ after clock tree synthesis, which runs on placement parasitics, and for ``ck_ibu
 that repair stopped at the flow's buffer limit.
 ``HOLD_MARGIN=-1000`` leaves hold unrepaired, so that a run whose hold repair would stop at the
 flow's buffer limit still ends, and the report then fails on hold.
-``HOLD_BUFFERS`` (a percentage of the instances) raises the buffer limit of the repair after clock
-tree synthesis from the flow's 20 %. It replaces the flow's repair at that step by the same
-repair with the higher limit (``syn/pnr_cts_repair.tcl``).
+The runs before ``7ea1454`` could raise the buffer limit of the repair after clock tree synthesis
+(``HOLD_BUFFERS``) for the host-side inputs that were then timed from the ideal edge. With every
+port timed from a flop no run needed it, so the option was taken out of the flow configuration.
 
 ``syn/pnr_report.tcl`` loads the final database with its extracted parasitics and prints the
 cells, area, utilisation and the worst setup and hold slack at each corner. The target fails if

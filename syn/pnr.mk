@@ -52,12 +52,3 @@ ifneq ($(filter do-5_1_grt,$(MAKECMDGOALS)),)
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_GRT)
 endif
 export SETUP_SLACK_MARGIN = 0
-
-# HOLD_BUFFERS raises the flow's limit on the buffers that the repair after clock tree synthesis
-# may insert, in percent of the instances (the flow's own limit is 20). A unit with hundreds of
-# host-side inputs that go straight to flops needs more, because those inputs are timed from the
-# ideal clock edge and arrive about 400 ps ahead of the clock at the flops.
-ifneq ($(HOLD_BUFFERS),)
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL = $(DESIGN_HOME_CK)/syn/pnr_cts_repair.tcl
-endif
