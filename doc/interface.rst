@@ -356,35 +356,36 @@ Router arbitration
 Each input VC offers its head packet and, while the head has a credit but its output is held by
 another input, its second packet if that is bound for an output the head cannot take. The output
 port and VC of every bid are chosen one cycle ahead, from the credits and free outputs of that
-cycle, and registered, so switch allocation runs in the cycle of the bid from registers only. A
-header's choice is made in the cycle in which the header is written, so the header bids in the
-next cycle. An adaptive bid takes a productive port with an adaptive credit that no other such
-port beats on downstream room, then prefers among those a port whose output was free in the cycle
-of the choice, and then the adaptive VC of the input VC's own kind. Downstream room is counted per
-link as the packets sent and not yet credited back, over all VCs, and one port beats another when
-it has at least two packets fewer outstanding. The count and the rank are both registered, so the
-rank lags the credit state by two cycles. ``out_restart`` clears the count and ``out_load`` adds
-the load counts to it.
+cycle, and registered, so switch allocation runs from registers only. These choices are the VC
+requests, from which each input picks its bid (see below). A header's choice is made in the cycle
+in which the header is written, so the header requests in the next cycle. An adaptive request takes
+a productive port with an adaptive credit that no other such port beats on downstream room, then
+prefers among those a port whose output was free in the cycle of the choice, and then the adaptive
+VC of the input VC's own kind. Downstream room is counted per link as the packets sent and not yet
+credited back, over all VCs, and one port beats another when it has at least two packets fewer
+outstanding. The count and the rank are both registered, so the rank lags the credit state by two
+cycles. ``out_restart`` clears the count and ``out_load`` adds the load counts to it.
 
-A bid is offered only while its chosen output VC has a credit, so a grant never fails for lack of
+A request stands only while its chosen output VC has a credit, so a grant never fails for lack of
 one. Because the choice uses the credits of the cycle before, a take, ``out_restart`` or
-``out_load`` at an output in cycle ``t`` withdraws every bid for that output in cycle ``t + 1``.
-Credits returned in cycle ``t`` can be used from cycle ``t + 2``.
+``out_load`` at an output in cycle ``t`` withdraws every request for that output in cycle ``t +
+1``. A credit returned in cycle ``t`` can be requested from cycle ``t + 2``. The request bids in
+that cycle under the rule for a lone head at a free input below, and otherwise from ``t + 3``.
 
 The input buffer takes a granted packet off its list one cycle after the grant. A VC granted in
-cycle ``t`` therefore makes no bid in cycle ``t + 1``, and its next packet bids from cycle
-``t + 2``. A packet that moves up to second place by a grant bids as second packet from cycle
-``t + 3``. Because a maximum packet keeps its input busy for nine cycles, packets of one VC still
-follow each other without a gap.
+cycle ``t`` therefore makes no request in cycle ``t + 1``, and its next packet requests from cycle
+``t + 2`` and, because its input is busy, bids from ``t + 3``. A packet that moves up to second
+place by a grant requests as second packet from cycle ``t + 3``. Because a maximum packet keeps its
+input busy for nine cycles, packets of one VC still follow each other without a gap.
 
-Each input bids for one output per cycle, with a bid picked in the cycle before from the
-requests of that cycle and registered. The pick leaves out every output that has a bid in that
-cycle and is enabled, because such an output is taken. It bids only if its request still stands
-in the cycle of the bid for the same output, and a pick whose request has dropped or moved may
-still win its output, which then carries nothing new in that cycle. A header that reaches an
-input that is free, holds nothing and has no pick bids in its first cycle if it is the only head
-request of the input, so the zero-load latency stays at four cycles. A request that appears at
-a busy input, or beside another request, bids from the cycle after it appears.
+Each input bids for one output per cycle, with a bid picked in the cycle before from the requests
+of that cycle and registered. The pick leaves out every output that has a bid in that cycle and is
+enabled, because such an output is taken. It bids only if its request still stands in the cycle of
+the bid for the same output. A pick whose request has dropped or moved may still win its output if
+that output is free and enabled, and the output then carries nothing new in that cycle. A header
+that reaches an input that is free, holds nothing and has no pick bids in its first cycle if it is
+the only head request of the input, so the zero-load latency stays at four cycles. A request that
+appears at a busy input, or beside another request, bids from the cycle after it appears.
 
 A head that has waited 511 cycles is old. Among the bids for one output old bids win, and bids of
 the same age are served round robin. Because an input and an output stay joined for a whole
@@ -421,8 +422,9 @@ never late, so the late-output rule leaves the bound unchanged. Picking bids a c
 it unchanged too. Every bid that could take the old head's output in a cycle was picked from the
 same state as the old head, which is picked whenever its output is free or frees soon in the next
 cycle, whatever is taken in the cycle of the pick, so it meets each such bid. A pick whose request
-no longer stands may waste one cycle of an output, but the arbiter then moves past it as if it
-had been granted. The order of grants between inputs is otherwise free.
+no longer stands may waste one cycle of an output, but only in a cycle in which it wins that
+output, and the round-robin pointers then move past it as if it had been granted. The order of
+grants between inputs is otherwise free.
 
 Input timing. ``in_free_valid`` of an input pulses in the cycle after the input reads a packet's
 tail, at most once per cycle, and the freed space can take a header presented in the cycle of the
@@ -952,12 +954,13 @@ A response goes first at the next packet boundary of its port. At zero load an E
 reaches the router six cycles plus the AXI read latency after the command handshake, and an RTS
 three cycles after it.
 
-The interface reads the payload with AXI4 INCR bursts of up to 8 beats of 32 bytes, one per
-packet, or two where the packet's bytes cross a 4 KB boundary. Reads use ID 0, so data returns in
-order, and up to 8 bursts are in flight. AR leaves from a two-entry register and every R beat
-is registered before it is staged, so neither channel has logic between the port and a flop.
-A beat returned with SLVERR or DECERR is sent as a poisoned flit and counted (``read_error``).
-DATA packets are read the same way.
+The interface reads the payload with AXI4 INCR bursts of up to 8 beats of 32 bytes, one per packet,
+or two where the packet's bytes cross a 4 KB boundary. Reads use ID 0, so data returns in order,
+and up to 8 bursts are in flight. AR leaves from a two-entry register and every R beat is
+registered before it is staged. The only logic between an R input and a flop is the R beat
+register's load enable (``r_valid`` and ``r_ready``), so that the register holds still between
+beats. A beat returned with SLVERR or DECERR is sent as a poisoned flit and counted
+(``read_error``). DATA packets are read the same way.
 
 Rendezvous. The RTS is cut where the message's EAGER_FIRST would be, so it keeps its connection's
 order. It is header only (``len`` 0, head and tail, ``adaptive`` 0) and carries ``addr``,

@@ -423,6 +423,120 @@ module ck_csr_tb;
     if (edge_count >= DROP_EDGES) fail("drop test ran past the recorded edges");
   endtask
 
+  // BACK-TO-BACK ACCESSES AND RESET IN A TRANSFER
+  typedef struct {
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] data;   // write data, or expected read data
+    bit          error;
+  } xfer_t;
+
+  task automatic run_b2b(input xfer_t list[$], input string tag);
+    foreach (list[k]) begin
+      int waited;
+      apb_req.paddr   <= list[k].addr;
+      apb_req.pwrite  <= list[k].write;
+      apb_req.pwdata  <= list[k].data;
+      apb_req.pstrb   <= list[k].write ? 4'hF : 4'h0;
+      apb_req.psel    <= 1'b1;
+      apb_req.penable <= 1'b0;
+      @(posedge clk);
+      if (apb_rsp.pready) fail($sformatf("%s %0d: PREADY in setup", tag, k));
+      apb_req.penable <= 1'b1;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!apb_rsp.pready && waited < 20);
+      if (waited - 1 != (list[k].write ? 0 : 1))
+        fail($sformatf("%s %0d: %0d wait states", tag, k, waited - 1));
+      if (apb_rsp.pslverr !== list[k].error)
+        fail($sformatf("%s %0d: pslverr %b", tag, k, apb_rsp.pslverr));
+      if (!list[k].write && apb_rsp.prdata !== list[k].data)
+        fail($sformatf("%s %0d: read %h gives %h, expected %h", tag, k, list[k].addr,
+                       apb_rsp.prdata, list[k].data));
+    end
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+    @(posedge clk);
+    release_time = $time;
+  endtask
+
+  task automatic test_b2b();
+    xfer_t list[$];
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    list = '{
+      '{1, 16'h004, 32'h0001_0203, 0},
+      '{0, 16'h004, 32'h0001_0203, 0},
+      '{1, 16'h004, 32'h0004_0506, 0},
+      '{0, 16'h004, 32'h0004_0506, 0},
+      '{0, 16'h000, ID_VALUE, 0},
+      '{0, 16'h02C, 32'h0, 1},
+      '{1, 16'h02C, 32'hFFFF_FFFF, 1},
+      '{0, 16'h004, 32'h0004_0506, 0},
+      '{1, 16'h028, 32'h0000_1FFF, 0},
+      '{0, 16'h028, 32'h0000_1FFF, 0},
+      '{0, 16'h024, 32'h0, 0},
+      '{1, 16'h104, 32'h000A_102A, 0},
+      '{0, 16'h104, 32'h000A_102A, 0},
+      '{0, 16'h100, 32'h0, 0},
+      '{1, 16'h300, 32'h8004_0506, 0},
+      '{0, 16'h300, 32'h8004_0506, 0},
+      '{0, 16'hB14, 32'h0, 0},
+      '{1, 16'hB14, 32'h0, 0},
+      '{0, 16'h008, 32'h0001_0101, 0}
+    };
+    run_b2b(list, "b2b");
+
+    // reset in each cycle of a read and of a write, access held through it
+    for (int write = 0; write < 2; write++) begin
+      for (int at = 0; at < 3; at++) begin
+        int edges;
+        wr(16'h004, 32'h0001_0203);
+        @(posedge clk);
+        apb_req.paddr   <= 16'h004;
+        apb_req.pwrite  <= 1'(write);
+        apb_req.pwdata  <= 32'h0007_0809;
+        apb_req.pstrb   <= write ? 4'hF : 4'h0;
+        apb_req.psel    <= 1'b1;
+        apb_req.penable <= 1'b0;
+        // at 0: reset in the setup cycle, 1: first access cycle, 2: second access cycle
+        if (at == 0) begin
+          @(negedge clk);
+          rst_n = 1'b0;
+          @(posedge clk);
+          apb_req.penable <= 1'b1;
+        end else begin
+          @(posedge clk);
+          apb_req.penable <= 1'b1;
+          repeat (at) @(negedge clk);
+          rst_n = 1'b0;
+        end
+        repeat (3) begin
+          @(posedge clk);
+          if (apb_rsp.pready) fail($sformatf("reset %0d/%0d: PREADY in reset", write, at));
+        end
+        rst_n <= 1'b1;
+        edges = 0;
+        do begin
+          @(posedge clk);
+          edges++;
+        end while (!apb_rsp.pready && edges < 20);
+        if (edges > 6) fail($sformatf("reset %0d/%0d: completed %0d edges after", write, at, edges));
+        if (apb_rsp.pslverr) fail($sformatf("reset %0d/%0d: pslverr", write, at));
+        if (!write && apb_rsp.prdata !== 32'h0)
+          fail($sformatf("reset %0d/%0d: read %h, reset value 0", write, at, apb_rsp.prdata));
+        apb_req.psel    <= 1'b0;
+        apb_req.penable <= 1'b0;
+        @(posedge clk);
+        release_time = $time;
+        rd_check(16'h004, write ? 32'h0007_0809 : 32'h0);
+      end
+    end
+  endtask
+
   string test_name;
 
   initial begin
@@ -439,8 +553,9 @@ module ck_csr_tb;
     #0;
     rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
-    if (test_name == "first_cycle" || test_name == "drop_count") begin
+    if (test_name == "first_cycle" || test_name == "drop_count" || test_name == "b2b") begin
       if (test_name == "first_cycle") test_first_cycle();
+      else if (test_name == "b2b") test_b2b();
       else test_drop_count();
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED with %0d errors", errors);
