@@ -1,18 +1,11 @@
 Design review
 =============
 
-The architecture plan was reviewed before any design work by reviewers who took no part in it
-and had only the requirements and the plan. They worked concrete cases through the plan and
-reported the faults they could show. A second reading of the plan later added five rows, and a
-review of the specification's rendezvous, carrier and low-power rules added five more. Three rows
-came later, from the receive connection reset rule, a bench whose result depended on its build,
-and the reset sequence of the benches. The last four rows are from a review of the plan's
-revision for torus throughput, which weighed early credits, a flit-counted pool and two allocator
-changes.
-
-Every fix below is part of the design. The last column names the tests or runs that cover the
-case and pass, or says that none passes and why. Tests are those of the test lists, and
-``make model`` and ``make synth`` run outside CI.
+Each row is a fault shown by a concrete case in the architecture plan, in its later revisions
+(rendezvous, carriers, low power, receive connection reset and torus throughput) or in the benches.
+Every fix below is part of the design. The last column names the tests or runs that cover the case
+and pass, or says that none passes and why. Tests are those of the test lists, and ``make model``
+and ``make synth`` run outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -114,8 +107,9 @@ case and pass, or says that none passes and why. Tests are those of the test lis
      - serious
      - A saturated wait counter marks an old head, and two round-robin arbiters run in parallel
        per output, old first.
-     - ``make synth`` of ``b054d32`` meets the clock at the slow corner with +352.3 ps, and the
-       worst paths ending in the two allocators have over 500 ps of slack.
+     - ``make synth`` of ``097d4ee`` meets the clock at the slow corner with +491.0 ps, and the
+       worst paths ending in the two allocators have over 500 ps of slack. The allocators' RTL is
+       unchanged since.
    * - The receive timeout started at the first packet and never restarted, so a long rendezvous
        still receiving DATA timed out at both ends.
      - minor
@@ -147,8 +141,8 @@ case and pass, or says that none passes and why. Tests are those of the test lis
      - ``inject_unit_throughput``.
    * - Packet credits waste storage on short packets.
      - minor
-     - None. The requirements specify per-VC packet credits, and maximum packets still sustain a
-       link on one VC.
+     - None. Flow control uses per-VC packet credits (see Flow control in the cusk-ICN interface
+       specification), and maximum packets still sustain a link on one VC.
      - None needed.
    * - ASAP7 fake macros leak 129 uW each with no sleep pin, which sets a floor under idle power.
      - risk
@@ -191,7 +185,8 @@ case and pass, or says that none passes and why. Tests are those of the test lis
      - serious
      - The flit-counted pool is not built (next row).
      - No test, because the mechanism does not exist.
-   * - A shared pool counted in flits contradicts the per-VC packet credits of the requirements.
+   * - A shared pool counted in flits contradicts the per-VC packet credits of Flow control in the
+       cusk-ICN interface specification.
      - serious
      - Dropped. Credits stay per-VC packet credits.
      - No test needed.

@@ -57,30 +57,28 @@ constraints.
 Layout
 ------
 
-``make pnr UNIT=name`` takes one unit of ``ck_icn`` at its full size through the stock OpenROAD
-flow on ASAP7, from synthesis to the routed and extracted layout, under
-``build/pnr/results/asap7/name``. The whole block has 705,506 cells after ``make synth`` of
-``097d4ee``, far past the 40,000 up to which a block is laid out whole, so it is laid out unit by unit. Every run uses
-the same ``syn/pnr.mk`` and the same ``syn/constraints.sdc`` as ``make synth``, with only the top
-module changed. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
-timed in every step after placement. SRAM macros are placed with a 2 um halo. A run takes two
-cores unless ``NUM_CORES`` says otherwise, and ``CORE_UTIL`` (40 % by default) sets the core
-utilisation, which a unit with many pins needs lowered so that its pins fit around the core.
-``PLACE_DENS`` (0.55 by default) sets the placement density. A unit whose logic congests the
-router locally needs it lowered together with ``CORE_UTIL``, because the placer packs the cells
-to that density however large the core is.
-``HOLD_MARGIN`` (5 ps by default) is the margin to which hold is repaired after clock tree
-synthesis and after global routing. ``HOLD_MARGIN_GRT`` replaces it in the repair after global
-routing alone, which is the last repair before detailed routing. The flow has no repair on the
-detailed route's parasitics, so a unit whose hold slack falls between global and detailed
-routing needs the larger margin there. Raising ``HOLD_MARGIN`` instead also raises the repair
-after clock tree synthesis, which runs on placement parasitics, and for ``ck_ibuf`` at 30 ps
-that repair stopped at the flow's buffer limit.
-``HOLD_MARGIN=-1000`` leaves hold unrepaired, so that a run whose hold repair would stop at the
-flow's buffer limit still ends, and the report then fails on hold.
-The runs before ``7ea1454`` could raise the buffer limit of the repair after clock tree synthesis
+``make pnr UNIT=name`` takes one unit of ``ck_icn`` at its full size through the stock OpenROAD flow
+on ASAP7, from synthesis to the routed and extracted layout, under ``build/pnr/results/asap7/name``.
+The whole block has 705,506 cells after ``make synth`` of ``097d4ee``, far past the 40,000 up to
+which a block is laid out whole, and is laid out unit by unit. Every run uses ``syn/pnr.mk``, which
+takes a unit or a reduced-size top (see Reduced sizes) by name, and the same ``syn/constraints.sdc``
+as ``make synth``. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
+timed in every step after placement. SRAM macros are placed with a 2 um halo. A run takes two cores
+unless ``NUM_CORES`` says otherwise, and ``CORE_UTIL`` (40 % by default) sets the core utilisation,
+which a unit with many pins needs lowered so that its pins fit around the core. ``PLACE_DENS`` (0.55
+by default) sets the placement density. A unit whose logic congests the router locally needs it
+lowered together with ``CORE_UTIL``, because the placer packs the cells to that density however
+large the core is. ``HOLD_MARGIN`` (5 ps by default) is the margin to which hold is repaired after
+clock tree synthesis and after global routing. ``HOLD_MARGIN_GRT`` replaces it in the repair after
+global routing alone, which is the last repair before detailed routing. The flow has no repair on
+the detailed route's parasitics. A unit whose hold slack falls between global and detailed routing
+needs the larger margin there. Raising ``HOLD_MARGIN`` instead also raises the repair after clock
+tree synthesis, which runs on placement parasitics, and for ``ck_ibuf`` at 30 ps that repair stopped
+at the flow's buffer limit. ``HOLD_MARGIN=-1000`` leaves hold unrepaired, so that a run whose hold
+repair would stop at the flow's buffer limit still ends, and the report then fails on hold. The runs
+before ``7ea1454`` could raise the buffer limit of the repair after clock tree synthesis
 (``HOLD_BUFFERS``) for the host-side inputs that were then timed from the ideal edge. With every
-port timed from a flop no run needed it, so the option was taken out of the flow configuration.
+port timed from a flop no run needed it. The option was taken out of the flow configuration.
 
 ``syn/pnr_report.tcl`` loads the final database with its extracted parasitics and prints the
 cells, area, utilisation and the worst setup and hold slack at each corner. The target fails if
@@ -114,8 +112,9 @@ minimum delay asks the flow to delay every input by the whole insertion, and on 
 ports included, from the clock pin of one of the unit's flops (``-reference_pin``) at each
 corner, with the same 700 ps maximum and 50 ps minimum delays, the same 50 ps uncertainty and
 the same clock. The flop is the first by name among the flops nearest the clock port (behind the
-fewest clock gates). ``make synth`` of the whole block keeps the ideal edge, because it has no
-clock tree. Until ``7ea1454`` the outputs and the host-side inputs kept the ideal edge, which cost
+fewest clock gates). A unit without flops (``ck_xbar``) has no such pin, and its ports keep the
+ideal edge. ``make synth`` of the whole block keeps the ideal edge, because it has no clock
+tree. Until ``7ea1454`` the outputs and the host-side inputs kept the ideal edge, which cost
 ``ck_swalloc`` about 232 ps on its ``req`` to ``grant`` paths (setup -21.4 ps at WC) and gave
 ``ck_inject_reduced`` a hold requirement of 400 ps to 500 ps on its host-side inputs (hold
 -192.9 ps after routing, or 13,531 hold buffers).
@@ -157,12 +156,12 @@ We note some limits of the unit runs:
   1,029 to 898 and raised the worst setup slack from +628 ps to +743 ps. No full layout has been
   run with the x4 cell.
 - From ``b75dd2b`` on, ``ck_ram_1rw`` gates the free-running clock once, with the unit's clock
-  enable and the access combined, so every macro is one gate from the clock root, as the unit's
+  enable and the access combined. Every macro is one gate from the clock root, as the unit's
   flops are. Each unit with a macro (``ck_ibuf``, ``ck_link_tx``, ``ck_inject_stage`` through
   ``ck_inject``, ``ck_eject_msg`` through ``ck_eject``) has a ``free_clk`` port and a ``clk_on``
   port (the enable of the gate of its ``clk``). A unit laid out alone then has two clock ports,
   and ``syn/constraints.sdc`` defines the clock on both. In the ``ck_link`` run of ``04f4d6a``
-  the replay macro is clocked at 157.6 ps (BC) and the reference flop at 159.0 ps, so the skew
+  the replay macro is clocked at 157.6 ps (BC) and the reference flop at 159.0 ps. The skew
   is gone. Its write data still needs about 50 ps of delay from the input port, because the
   50 ps minimum input delay covers only the 50 ps clock uncertainty and leaves the macro's hold
   time of 50 ps to the path, and ``tx_flit`` reaches ``wd_in`` through only an input buffer and
@@ -171,9 +170,10 @@ We note some limits of the unit runs:
 Results
 ~~~~~~~
 
-The runs below use the constraints above, except where noted under the tables. They ran two or
-three at a time on two cores each, on a machine that other jobs loaded to about three times its
-eight cores. Cells are counted without fill, tap and decap cells, with hold buffers, and the area
+Every run in the table below was made before ``7ea1454`` with the earlier constraints, which
+timed a unit's inputs from the reference flop but its outputs and the block's host-side inputs
+from the ideal edge. ``ck_xbar`` has no flops and keeps the ideal edge under either. Cells are
+counted without fill, tap and decap cells, with hold buffers, and the area
 includes the macros. Slack is in picoseconds, from the extracted layout, or from global-route
 parasitics where detailed routing had not ended.
 
@@ -189,12 +189,12 @@ ck_swalloc  28,677                       -21.4     17.2     675.4      2.5  rout
 ==========  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
 The ``ck_pwr`` figures are given to the precision that was kept of that run, and the
-``ck_swalloc`` row gives its cells after synthesis. The RTL of every unit in the table, with
-every module and package part it uses, is that of the design that lands. The commands, the
-design each run was on and the run times were:
+``ck_swalloc`` row gives its cells after synthesis. The RTL of every unit in the table is
+unchanged since its run, apart from the assertions of ``ck_xbar``, which moved in ``bcb373d``.
+The commands, the commit of each run and the run times were:
 
 ==========  ===================================================================  ===========  =============
-unit        command                                                              design       run time
+unit        command                                                              commit       run time
 ==========  ===================================================================  ===========  =============
 ck_pwr      ``make pnr UNIT=ck_pwr NUM_CORES=2``                                 ``c5dd21a``  23 min
 ck_obuf     ``make pnr UNIT=ck_obuf NUM_CORES=2``                                earlier      68 min
@@ -221,7 +221,7 @@ ck_ibuf       20,884   7,975.2  37.2 %      67.7     39.6     698.8      3.9  ro
 ck_swalloc    27,185   3,263.0  44.0 %       0.8                                global route       stopped    intermediate, 51 min
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========  =====================
 
-- The ``ck_pwr`` that lands was laid out on ``c5dd21a`` with the reference flop rule given
+- The ``ck_pwr`` of ``c5dd21a``, unchanged since, was laid out with the reference flop rule given
   above. Two runs of an earlier ``ck_pwr`` show why the rule counts flops with an asynchronous
   reset. The reference flop of ``ck_obuf`` was chosen among the flops without one
   (``out_flit[0]``). The first ``ck_pwr`` run found no such flop and so timed every input from
@@ -263,41 +263,39 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
     clock arrived 25 ps earlier than on placement parasitics (165 ps instead of 190 ps at BC),
     almost all of it in the net from the clock port to the first buffer of the flops' tree,
     while the macros' branch (five delay buffers and the macro's clock gate) stayed near
-    163 ps. The inputs are timed from that flop, so every input to macro path lost the
+    163 ps. The inputs are timed from that flop. Every input to macro path lost the
     difference.
   - The repair after global routing found 1,966 endpoints below 25 ps and added 2,817 buffers in
     10.5 minutes. It left +24.1 ps of hold and +9.6 ps of setup on global-route parasitics. The
     worst setup path runs from ``in_flit`` through the route logic to ``arrive_bid``, an input
     to output path that carries the reference flop's clock insertion (281 ps at WC) on top of
     the 700 ps input and output delays.
-  - Detailed routing took 141 minutes and seven iterations (5,258 violations after the first,
-    then 765, 449, 12, 1, 1 and none), with a peak of 8.7 GB, on a machine loaded to about one
-    and a half times its eight cores. The report passes every check. On the extracted
-    parasitics hold is +39.6 ps (WC) and +3.9 ps (BC), so detailed routing took about 20 ps of
-    hold at BC, as in the run of ``af3cdad``. The endpoints below 10 ps are all macro pins: 14
+  - Detailed routing took 141 minutes and seven iterations (5,258 violations after the first, then
+    765, 449, 12, 1, 1 and none), with a peak of 8.7 GB. The report passes every check. On the
+    extracted parasitics hold is +39.6 ps (WC) and +3.9 ps (BC), and detailed routing took about 20
+    ps of hold at BC, as in the run of ``af3cdad``. The endpoints below 10 ps are all macro pins: 14
     ``wd_in`` pins fed by ``in_flit`` (the worst at +3.9 ps), one ``addr_in`` and one ``ce_in``.
   - The unit has 4,344 hold buffers, 21 % of its cells, and its cell area is 2.3 % above that
     of the run of ``af3cdad``. The margin of 25 ps was chosen for this run, not derived, and
     with 3.9 ps left at BC a margin of 20 ps would probably not have been enough.
-- The run of ``e681407``, whose ``ck_ibuf`` lands, takes each macro's clock through one gate
-  from the free clock and passes every check with the settings of the run of ``e4ae9ea``. The
-  repair after clock tree synthesis added 1,416 hold buffers and the one after global routing
-  1,973, so 3,389 of its 20,077 cells are hold buffers, against 4,344 before. Detailed routing
-  took 26 minutes and five iterations (5,252 violations after the first, then 641, 516, 19 and
-  none), with a peak of 9.3 GB. The worst hold endpoint at BC is again a write-data pin of a
-  macro (+5.1 ps).
+- The run of ``e681407``, whose ``ck_ibuf`` is unchanged since, takes each macro's clock through one
+  gate from the free clock and passes every check with the settings of the run of ``e4ae9ea``. The
+  repair after clock tree synthesis added 1,416 hold buffers and the one after global routing 1,973,
+  so 3,389 of its 20,077 cells are hold buffers, against 4,344 before. Detailed routing took 26
+  minutes and five iterations (5,252 violations after the first, then 641, 516, 19 and none), with a
+  peak of 9.3 GB. The worst hold endpoint at BC is again a write-data pin of a macro (+5.1 ps).
 - ``ck_link`` (one 64 x 256 macro) had failed global routing on an earlier design, with 531
   overflows at 19 % average use at the default ``CORE_UTIL`` of 40 and placement density 0.55.
-  Its 1,280 pins need only about 125 um of core perimeter, so the pins were not the limit and the
+  Its 1,280 pins need only about 125 um of core perimeter. The pins were not the limit and the
   congestion was local. At ``CORE_UTIL=25`` and ``PLACE_DENS=0.45`` global routing ends with no
   overflow at 9.4 % average use. Hold repair after clock tree synthesis started from -45 ps at
   the macro's data pins and added 1,429 buffers, global routing added 7 more, and hold is met at
   both corners from then on. The first run of the same RTL (``ce679ee``), with ``phy_rx`` still
   on the ideal edge, stopped in clock tree synthesis at the hold buffer limit (see Unit ports).
-  Detailed routing was killed twice by the machine running out of memory, at 7.2 GB, while other layouts routed
-  beside it. The third attempt reached 2,699 violations after its first iteration, 329 after the
-  second and none at the end, after 41 minutes. The run time of 65 minutes counts 14 minutes to
-  global route and that attempt with the final steps, and leaves out the two killed attempts.
+  Two attempts of detailed routing stopped at 7.2 GB without a result. The third reached 2,699
+  violations after its first iteration, 329 after the second and none at the end, after 41
+  minutes. The run time of 65 minutes counts 14 minutes to global route and that attempt with
+  the final steps, and leaves out the two stopped attempts.
   ``make pnr`` failed its report on one unconstrained endpoint, ``u_tx/slot_ctl[3]``, a flop
   bit whose data input is an AND gate with one input on a tie-low cell, so it is never set and
   has no timing. The report now also counts a pin that the tie cells hold at a constant through
@@ -318,35 +316,34 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
     minutes. The margin applies to every endpoint, although the failing endpoint of the run
     of ``c5dd21a`` was a macro pin.
   - Detailed routing took 63 minutes and four iterations (2,791 violations after the first,
-    then 371, 193 and none), with a peak of 7.8 GB, at a load average of 10 to 14 on the
-    machine's eight cores.
+    then 371, 193 and none), with a peak of 7.8 GB.
   - On the extracted parasitics the eight worst hold endpoints at BC are all macro pins
     (``wd_in`` from +9.3 ps, and ``addr_in[3]`` at +13.0 ps). At WC the worst is +44.0 ps on a
     flop, and the macro pins have +54.4 ps.
   - The unit has 2,296 more cells than the ``x1`` run, most of them hold buffers.
-- The run of ``097d4ee``, whose ``ck_link`` lands (a replay started by a NAK in the cycle of
-  low-power entry is dropped at once), passes every check with the settings of the run of
+- The run of ``097d4ee``, whose ``ck_link`` is unchanged since (a replay started by a NAK in the
+  cycle of low-power entry is dropped at once), passes every check with the settings of the run of
   ``04f4d6a`` on three cores. The repairs added 1,149 hold buffers after clock tree synthesis and
   2,526 after global routing. Detailed routing took 22 minutes and seven iterations (2,954
   violations after the first, then 447, 281, 7, 4, 4 and none), with a peak of 7.9 GB. The
-  worst hold endpoint at BC is the replay macro (+0.8 ps), so this unit keeps the least hold
+  worst hold endpoint at BC is the replay macro (+0.8 ps). This unit keeps the least hold
   margin of the units laid out.
-- ``ck_swalloc`` picks each input's bid a cycle ahead and registers it, so in the cycle of the
+- ``ck_swalloc`` picks each input's bid a cycle ahead and registers it. In the cycle of the
   grant a request passes only the output's age arbiter, and the test of whether a pick's request
   still stands joins the grant after the arbiter. Only a header that reaches an idle input alone
   bids from the requests of its own cycle. The worst paths run from the head ports of an idle
   input through its lone-head request and the output arbiter to another input's ``grant``.
   Inside the block the same paths end in the input buffers, the output units' credit counters
   and ``ck_router``'s counters.
-- The ``ck_swalloc`` of ``b054d32`` routes but fails setup at WC by 21.4 ps. The unit run gives
-  700 ps to the logic on each side of these paths and launches ``req`` from the reference flop,
-  whose clock arrives 232 ps after the edge, so the margin left is thin. The design before the
-  registered bid failed by 143 ps after the repair that follows clock tree synthesis, on its paths from a ``req`` input to
-  a ``grant`` or ``take`` output, because a request passed an arbiter at the input and one at the
-  output in the same cycle. Registering the pick gained 122 ps. An earlier fix that registered
-  only each input's VC gained 31 ps and did not land.
+- The ``ck_swalloc`` of ``b054d32`` routes but fails setup at WC by 21.4 ps. The unit run gives 700
+  ps to the logic on each side of these paths and launches ``req`` from the reference flop, whose
+  clock arrives 232 ps after the edge, and the margin left is thin. The design before the registered
+  bid failed by 143 ps after the repair that follows clock tree synthesis, on its paths from a
+  ``req`` input to a ``grant`` or ``take`` output, because a request passed an arbiter at the input
+  and one at the output in the same cycle. Registering the pick gained 122 ps. An earlier fix that
+  registered only each input's VC gained 31 ps and did not land.
 - The ``ck_swalloc`` row of the earlier runs was made on an intermediate RTL, which differs from
-  the one that lands only in the rule for picking an old head and in testing for a lone head in
+  that of ``b054d32`` only in the rule for picking an old head and in testing for a lone head in
   the request. OpenSTA on its synthesis netlist (WC, ideal clock) gave +489 ps from ``req`` to
   ``grant`` against +127 ps for the design before it, +444 ps from ``req`` to the pick registers
   and +907 ps from registers to outputs. In its layout the worst slack after clock tree synthesis
@@ -361,9 +358,8 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   (WC) and the worst hold slack +6.1 ps. The worst setup path now runs from ``req[60]``, 700 ps
   after the reference flop's clock, through about 30 gates (1,955 ps) to the registered pick
   ``cand_hot``, and no longer to a ``grant`` output. Detailed routing went from 13,826 violations
-  to 8 in six iterations over 109 minutes, on a machine loaded to about twice its cores, and was
-  then killed by the kernel when the machine ran out of memory (12.0 GB peak beside another
-  layout's router), so this run has no figures after detailed routing.
+  to 8 in six iterations over 109 minutes, with a peak of 12.0 GB, and then stopped without a
+  result. This run has no figures after detailed routing.
 - A restructure of the path from ``req`` to the pick registers, which decodes each VC's ports in
   parallel with the picks, cut its logic delay from 1,562 ps to 1,350 ps in OpenSTA on the unit's
   synthesis netlist (WC, ideal clock). It cost 16 % more cells and 36 ps on the path from ``req``
@@ -371,11 +367,9 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   land.
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
-The whole block after synthesis (``make synth`` of ``097d4ee``, before the register read stage,
-the drop count and the staging and R beat changes) has the
-following cells per unit, with macros counted as cells and included in the area. The slack is
-that of the worst setup path ending in the unit at WC, and for ``ck_xbar``, which has no
-registers, of the worst path through it.
+The whole block after synthesis (``make synth`` of ``097d4ee``) has the following cells per unit,
+with macros counted as cells and included in the area. The slack is that of the worst setup path
+ending in the unit at WC, and for ``ck_xbar``, which has no registers, of the worst path through it.
 
 ==========  =========  =======  ==========  ==========
 unit        instances  cells    area um2    slack ps
@@ -398,18 +392,25 @@ The others are ``ck_router``'s own logic and clock gates (4,119 cells, +554.3 ps
 on a path from ``cmd_req`` to ``cmd_rsp``). The worst path of the block runs inside
 ``ck_inject``, from its command queue to a message FIFO of its fetch stage. On ``b054d32``, before
 the AXI read port registers, it started in ``ck_csr`` and ended at an AXI output through
-``ck_inject``, at +352.3 ps.
+``ck_inject``, at +352.3 ps. ``ck_swalloc`` and ``ck_ibuf``, whose RTL is the same in both runs,
+came out 1,678 and 581 cells smaller on ``097d4ee`` than on ``b054d32``. Why the flow's
+synthesis differs between the two runs was not traced.
+
+Since ``097d4ee`` the RTL has changed in ``ck_csr`` (the drop count ``1650040``, the ID register
+``a9ceaac`` and the two-stage read ``c0b47dc``), in ``ck_eject`` (the drop count ``1650040``) and
+in ``ck_inject`` (the staging write gate ``87b1f66`` and the R beat load enable ``c1897aa``).
+``make synth``, ``make power`` and ``make gate-reset`` were not rerun on them.
 
 Reduced sizes
 ~~~~~~~~~~~~~
 
-``ck_inject``, ``ck_eject``, ``ck_vcalloc`` and ``ck_csr`` are past 40,000 cells at full size.
-On this machine a layout must also stay under about 35,000 cells, because 60,000 cells take
-18 GB. ``syn/pnr_reduced.sv`` holds one layout top for each of them. A top instantiates the
-unchanged unit with its own configuration, which keeps every pipeline stage, every kind of
-table and every datapath width and lowers only table depths and counts. The tops keep the
-unit's port names, so ``syn/constraints.sdc`` times their inputs exactly as it times the unit's.
-A top is laid out like a unit, for example:
+``ck_inject``, ``ck_eject``, ``ck_vcalloc`` and ``ck_csr`` are past 40,000 cells at full size. We
+aim the reduced sizes at about 35,000 cells, because a layout of 60,000 cells took 18 GB.
+``syn/pnr_reduced.sv`` holds one layout top for each of them. A top instantiates the unchanged unit
+with its own configuration, which keeps every pipeline stage, every kind of table and every datapath
+width and lowers only table depths and counts. The tops keep the unit's port names, so
+``syn/constraints.sdc`` times their inputs exactly as it times the unit's. A top is laid out like a
+unit, for example:
 
 .. code-block:: none
 
@@ -444,14 +445,14 @@ we note what does not scale:
 - ``ck_eject`` keeps 64 tracker entries, because a smaller tracker RAM has no macro and
   ``ck_ram_1rw`` stops with an error. At 64 entries the tracker state takes 10,930 cells and the
   write path 11,002 (its 256-bit beat FIFOs do not scale). Each receive connection costs about
-  660 cells (measured between 16 and 4 connections), so fewer connections cannot bring the unit
+  660 cells (measured between 16 and 4 connections). Fewer connections cannot bring the unit
   far below 35,000 cells.
 - ``ck_csr`` is mostly its 109 event counters (24,424 cells), which are set by the links and
   ports. Only the two connection tables shrink.
 - ``ck_vcalloc`` has no table to scale. Its size is set by 8 input ports of 10 VCs, each with a
   head and a second bid and its own choice of output VC. The top ties the bids, grants and
-  arrivals of input ports 1 to 7 low and is synthesized flat (``SYNTH_HIERARCHICAL=0``), so
-  only the logic of input port 0 is kept, against the full output state. Eight such slices
+  arrivals of input ports 1 to 7 low and is synthesized flat (``SYNTH_HIERARCHICAL=0``).
+  Only the logic of input port 0 is kept, against the full output state. Eight such slices
   make the unit, and they differ only in the parity of the port number. Note that each output
   state bit drives one slice instead of eight, so the fanout on those inputs is lower than in
   the unit. Synthesized hierarchically, the top keeps all of ``ck_vcalloc`` (79,371 cells),
@@ -479,16 +480,18 @@ ck_csr_reduced      ``csr_reduced_first_cycle``     the first access after reset
 ck_vcalloc_reduced  ``vcalloc_reduced_random``      input port 0 driven as an input buffer would drive
                     (also ``_random_2``, ``_age``,  it, with routes from the reference model and
                     ``_reset``)                     credits modelled, against the routing, class,
-                                                    dateline, escape and age rules, with ports 1 to 7
-                                                    checked silent in every cycle
+                                                    dateline, escape and age rules, with ports 1 to
+                                                    7 checked silent in every cycle
 ==================  ==============================  ==================================================
 
-``ck_vcalloc_reduced`` keeps the default configuration, so it is simulated as a top of its own
+``ck_vcalloc_reduced`` keeps the default configuration. It is simulated as a top of its own
 (``dv/router_alloc/ck_vcalloc_reduced_tb.sv``) rather than through a unit bench file list.
 
-The runs were made one at a time on two cores, beside two other layouts, on a machine loaded
-to about twice its eight cores. Cells and area are counted as in the table of full-size units
-above, and slack is in picoseconds.
+Cells and area are counted as in the table of full-size units above, and slack is in
+picoseconds. The ``ck_csr_reduced`` run (``ae49be4``) used the present constraints and the
+other runs the earlier ones. The RTL of ``ck_vcalloc`` and ``ck_csr`` is unchanged since their
+runs. ``ck_eject`` has changed since ``b054d32`` (the drop count ``1650040``), and ``ck_inject``
+since ``6f9948c`` (``87b1f66`` and ``c1897aa``).
 
 ==================  ======  ========  ======  ========  =======  ========  =======  ==================  ==========
 top                 cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing             result
@@ -508,37 +511,41 @@ ck_vcalloc_reduced  ``make pnr UNIT=ck_vcalloc_reduced NUM_CORES=2 SYNTH_HIERARC
 ck_csr_reduced      ``make pnr UNIT=ck_csr_reduced NUM_CORES=3 CORE_UTIL=30``              about 80 min
                     ``PLACE_DENS=0.40 HOLD_MARGIN_GRT=25``
 ck_eject_reduced    ``make pnr UNIT=ck_eject_reduced NUM_CORES=4 HOLD_MARGIN_GRT=25``      59 min from
-                                                                                           the first run's
-                                                                                           clock tree
+                                                                                           the first
+                                                                                           run's
+                                                                                           clock
+                                                                                           tree
 ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``           about 80 min
                     ``PLACE_DENS=0.40 HOLD_BUFFERS=50 HOLD_MARGIN_GRT=-1000``
 ==================  =====================================================================  ===============
 
+``HOLD_BUFFERS`` has since been taken out of ``syn/pnr.mk`` (see Layout). The
+``ck_inject_reduced`` command above and those quoted below no longer run as given.
+
 - ``ck_vcalloc_reduced`` passes every check of ``syn/pnr_report.tcl``. The flow added 44 hold
-  buffers after clock tree synthesis. Global routing ended without overflow at 25 % average
-  use, and detailed routing took 48 minutes and five iterations (4,575 violations after the
-  first, none after the last), with a peak of 3.8 GB. The run was made on the tops of commit
-  ``0cd5ef3``, whose two lint comments were added after its synthesis.
-  The shared arbiters changed after ``0cd5ef3`` (``16dcda8``), so the top was laid out again on
-  ``3c58291``, whose ``ck_vcalloc`` lands, with ``NUM_CORES=3``. It gave the same cells, area and
-  slacks to the tenth of a picosecond, and detailed routing again took five iterations (4,575
-  violations after the first, then 702, 625, 7 and none), in 27 minutes from synthesis to the
-  report.
-- ``ck_csr_reduced`` passes every check of ``syn/pnr_report.tcl`` on ``ae49be4``, whose
-  ``ck_csr`` lands, with every port timed from the reference flop. Before that run we read the
+  buffers after clock tree synthesis. Global routing ended without overflow at 25 % average use, and
+  detailed routing took 48 minutes and five iterations (4,575 violations after the first, none after
+  the last), with a peak of 3.8 GB. The run was made on the tops of commit ``0cd5ef3``, whose two
+  lint comments were added after its synthesis. The shared arbiters changed after ``0cd5ef3``
+  (``16dcda8``). The top was laid out again on ``3c58291``, whose ``ck_vcalloc`` is unchanged since,
+  with ``NUM_CORES=3``. It gave the same cells, area and slacks to the tenth of a picosecond, and
+  detailed routing again took five iterations (4,575 violations after the first, then 702, 625, 7
+  and none), in 27 minutes from synthesis to the report.
+- ``ck_csr_reduced`` passes every check of ``syn/pnr_report.tcl`` on ``ae49be4``, whose ``ck_csr``
+  is unchanged since, with every port timed from the reference flop. Before that run we read the
   global route of the earlier register block (``7ea1454``, the settings of ``04f4d6a``). No layer
   overflowed, at 13.6 % average use, so the earlier detailed routes were not blocked by global
-  congestion. The APB read multiplexer was the largest single user of routing: 7,803 cells,
-  38 % of the half-perimeter wire length and 33 % of the route guides on M2 to M4, and 40 % to
-  56 % of the guides in the densest region at the middle of the die. The connection tables were
-  not the cause, and at full size (1,984 and 1,664 bits) they stay under 4,096 bits, so no
-  register file macro was needed. The register block now registers each source's read word in
-  the first cycle of a read and merges them in the second (one wait state on reads), which
-  breaks the multiplexer into local pieces.
+  congestion. The APB read multiplexer was the largest single user of routing: 7,803 cells, 38 % of
+  the half-perimeter wire length and 33 % of the route guides on M2 to M4, and 40 % to 56 % of the
+  guides in the densest region at the middle of the die. The connection tables were not the cause,
+  and at full size (1,984 and 1,664 bits) they stay under 4,096 bits. No register file macro was
+  needed. The register block now registers each source's read word in the first cycle of a read and
+  merges them in the second (one wait state on reads), which breaks the multiplexer into local
+  pieces.
 - In that run the repair after clock tree synthesis added 1,439 hold buffers, and the repair to
   25 ps after global routing 5,667 more in 26 minutes. Detailed routing took 50 minutes and five
   iterations (7,342 violations after the first, then 516, 186, 1 and none), with a peak of
-  11.8 GB, beside two other layouts.
+  11.8 GB.
 - ``ck_csr_reduced`` (commit ``0cd5ef3``) needed 2,287 hold buffers after clock tree synthesis,
   and hold was met at both corners through global routing, which ended without overflow at 17 %
   average use. Its figures above are from global-route parasitics. Detailed routing ended its
@@ -551,33 +558,32 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   parasitics setup was +497.2 ps and hold +5.1 ps (WC). Detailed routing ended its first
   iteration with 7,231 violations after 41 minutes, with a peak of 10.0 GB, and had not ended
   83 minutes after the run started, when it was stopped.
-- A third run of the same settings with ``HOLD_MARGIN_GRT=25`` (``c689e55``, whose ``ck_csr``
-  lands) added 2,332 hold buffers after clock tree synthesis and 1,425 after global routing,
-  which ended without overflow at 13.8 % average use. It was stopped at the start of detailed
-  routing, where its router would have needed about 9 GB, to leave the memory to the layouts of
-  ``ck_ibuf``, ``ck_link`` and ``ck_inject_reduced``, so it has no figures of its own.
+- A third run of the same settings with ``HOLD_MARGIN_GRT=25`` (``c689e55``, before the
+  two-stage register read) added 2,332 hold buffers after clock tree synthesis and 1,425 after
+  global routing, which ended without overflow at 13.8 % average use. It was stopped at the start
+  of detailed routing, where its router would have needed about 9 GB, and has no figures of its
+  own.
 - ``ck_eject_reduced`` (commit ``b054d32``, 37,159 cells after synthesis) routed with no DRC
   violation and met setup, but failed hold at BC by 10.5 ps. Clock tree synthesis found 4,452
-  endpoints below the 5 ps margin and added 4,405 hold buffers, and global routing added 9
-  more. Global routing ended without overflow at 13.6 % average use, with +583.4 ps of setup
-  (WC) and +5.3 ps of hold (BC) on its parasitics. The worst hold endpoints there were write
-  data pins of the tracker macro, fed from the header registers through a hold buffer and two
-  gates. The first detailed routing was killed by the kernel when the machine ran out of
-  memory, at 90 % of its first iteration, with 12.2 GB in use by the router and about 11 GB by
-  other jobs. It was started again from the saved global route and took seven iterations
-  (9,420 violations after the first, then 866, 328, 6, 1, 1 and none) in 113 minutes, with a
-  peak of 13.0 GB. Pin access took 17 minutes before global routing and again before detailed
-  routing. The run time counts both attempts. The failing endpoint is the tracker macro's
-  ``wd_in[59]``, fed from ``h0_hdr_q[125]``, so a register to macro path lost about 16 ps of
-  hold between global and detailed routing. That first run (43,960 cells, 7,142.1 um2, 43.8 %,
-  setup +622.4 and +990.4 ps, hold +40.8 and -10.5 ps at WC and BC) took 239 minutes.
+  endpoints below the 5 ps margin and added 4,405 hold buffers, and global routing added 9 more.
+  Global routing ended without overflow at 13.6 % average use, with +583.4 ps of setup (WC) and +5.3
+  ps of hold (BC) on its parasitics. The worst hold endpoints there were write data pins of the
+  tracker macro, fed from the header registers through a hold buffer and two gates. The first
+  detailed routing stopped without a result at 90 % of its first iteration, with 12.2 GB in use by
+  the router. It was started again from the saved global route and took seven iterations (9,420
+  violations after the first, then 866, 328, 6, 1, 1 and none) in 113 minutes, with a peak of 13.0
+  GB. Pin access took 17 minutes before global routing and again before detailed routing. The run
+  time counts both attempts. The failing endpoint is the tracker macro's ``wd_in[59]``, fed from
+  ``h0_hdr_q[125]``. A register to macro path lost about 16 ps of hold between global and detailed
+  routing. That first run (43,960 cells, 7,142.1 um2, 43.8 %, setup +622.4 and +990.4 ps, hold +40.8
+  and -10.5 ps at WC and BC) took 239 minutes.
 - The second run of ``ck_eject_reduced`` started from the first run's clock tree database
-  (``b054d32``, whose ``ck_eject`` lands) with ``HOLD_MARGIN_GRT=25``, as for ``ck_ibuf`` and
-  ``ck_link``, and passes every check. The repair after global routing found 5,540 endpoints
-  below 25 ps and added 6,735 buffers in 9.4 minutes. Global routing ended without overflow at
-  13.6 % average use. Detailed routing took 40 minutes and five iterations (9,141 violations
-  after the first, then 892, 384, 9 and none), with a peak of 14.4 GB. The worst hold endpoint
-  at BC is the tracker macro (+6.3 ps).
+  (``b054d32``, before the drop count of ``1650040``) with ``HOLD_MARGIN_GRT=25``, as for
+  ``ck_ibuf`` and ``ck_link``, and passes every check. The repair after global routing found 5,540
+  endpoints below 25 ps and added 6,735 buffers in 9.4 minutes. Global routing ended without
+  overflow at 13.6 % average use. Detailed routing took 40 minutes and five iterations (9,141
+  violations after the first, then 892, 384, 9 and none), with a peak of 14.4 GB. The worst hold
+  endpoint at BC is the tracker macro (+6.3 ps).
 - ``ck_inject_reduced`` was first run on ``10e87eb``, where the AXI R data went from the port
   straight to the write data of the two staging macros and the AR request came out of the
   packet cut logic. Before placement, setup failed by 33 ps from ``sconn_reset_idx`` through
@@ -589,7 +595,8 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   to 500 ps after clock tree synthesis, because those inputs are timed from the ideal edge (see
   Unit ports) and the clock reaches the flops that take ``axi_rsp`` and ``cmd_req`` 400 ps to
   500 ps after it. The worst of the 4,210 failing endpoints are the R beat register's flops.
-  ``HOLD_BUFFERS=50`` raises the buffer limit of the repair after clock tree synthesis.
+  ``HOLD_BUFFERS=50`` raised the buffer limit of the repair after clock tree synthesis (an
+  option since taken out of ``syn/pnr.mk``).
 - The first attempt (``CORE_UTIL=35 PLACE_DENS=0.50 HOLD_MARGIN_GRT=25 HOLD_BUFFERS=50``)
   repaired hold to 5 ps after clock tree synthesis with 13,531 buffers in 74 s. Global routing
   ended without overflow, but the repair after it stayed at -11.0 ps on ``wd_in[139]`` of a
@@ -599,8 +606,8 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   there the repair after clock tree synthesis gave up at -339.1 ps with 2 buffers inserted.
   The repair after global routing, to 25 ps, stayed at -96.3 ps on the R beat register and was
   stopped, so the run was made again from clock tree synthesis with ``HOLD_MARGIN_GRT=-1000``,
-  which leaves hold unrepaired. Detailed routing was killed once by the kernel at 18.8 GB with
-  six threads, and took 31 minutes and five iterations on four threads (9,223 violations after
+  which leaves hold unrepaired. A first detailed routing on six threads stopped without a result
+  at 18.8 GB, and on four threads it took 31 minutes and five iterations (9,223 violations after
   the first, then 842, 428, 22 and none), with a peak of 18.8 GB. The routed unit meets setup
   (+63.1 ps at WC, on a path from ``cmd_req`` to the ``evt`` output) and fails hold by
   192.9 ps (WC) and 143.9 ps (BC), from ``axi_rsp[82]`` to ``beat_data[78]``.
@@ -612,8 +619,8 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
 - In that run the repair after global routing stopped improving on one pin, ``wd_in[157]`` of a
   staging macro, fed straight from the R beat register, which also fed the other bank. With a
   25 ps margin it stayed at -12.9 ps while it added some 5,800 buffers that did not change the
-  worst or total slack, and with a 10 ps margin at -11.6 ps, so the run was stopped both times.
-  Each bank's write data is now gated by that bank's own write (``87b1f66``), so the idle bank's
+  worst or total slack, and with a 10 ps margin at -11.6 ps. The run was stopped both times.
+  Each bank's write data is now gated by that bank's own write (``87b1f66``). The idle bank's
   data pins do not toggle and each macro has a net of its own.
 - On ``87b1f66`` the repair after clock tree synthesis stopped improving at -0.9 ps on
   ``beat_data[12]``, whose D pin took ``axi_rsp`` through the input buffer alone, and added a
@@ -627,8 +634,8 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   picosecond per thousand. That repair was stopped and the run resumed from the clock tree with
   the flow's own 5 ps margin, which added 375 buffers and left +66.9 ps of setup and +5.1 ps of
   hold on global-route parasitics. Detailed routing had 9,434 violations after its first
-  iteration, at 16 GB, and had not ended when this design landed, so the unit has no routed
-  figure with the present constraints.
+  iteration, at 16 GB. The run has no figures after detailed routing, and the unit has no
+  routed figure with the present constraints. Its ``ck_inject`` is unchanged since ``c1897aa``.
 
 Gate-level simulation
 ---------------------
@@ -684,9 +691,9 @@ takes the netlist where the port gives the same logic, and the RTL elsewhere. Th
 the RTL module and the netlist's top module (``ck_obuf_rtl`` and ``ck_obuf_gate``) in its own
 copies. The netlists are placed as follows:
 
-- The port of ``ck_obuf`` only selects the credit table of a host output, so the six link output
+- The port of ``ck_obuf`` only selects the credit table of a host output. The six link output
   units of each node take the netlist and the two host output units keep their RTL.
-- The port of ``ck_ibuf`` enters its route logic, so only input ``XP`` takes the netlist. In
+- The port of ``ck_ibuf`` enters its route logic. Only input ``XP`` takes the netlist. In
   ``single`` that input of node 0 receives the whole message of node 1 (33 packets).
 
 The netlists contain three sequential cells (``DFFHQx4``, ``DFFASRHQNx1`` and ``ICGx1``, which
@@ -701,7 +708,7 @@ netlist verilated alone 23 MB instead of 8 MB.
 
 The build turns off Verilator's gate dedupe (``-fno-dedup``), as the top bench's own build
 does, because the pass spends most of the verilation walking the test block. Each netlist
-instance is verilated into C++ of its own, like the RTL, so the build grows with the number of
+instance is verilated into C++ of its own, like the RTL. The build grows with the number of
 instances. On ``b054d32`` the testbench with the ``ck_pwr`` netlist is 123 MB of C++, and with
 the twelve ``ck_link`` netlists 180 MB. Hierarchical verilation, which would build a netlist
 once, was not tried.
@@ -709,64 +716,60 @@ once, was not tried.
 Results
 ~~~~~~~
 
-The runs below are on the RTL of ``b054d32``, where each SRAM macro is clocked through one gate
-from the free clock, and the last two on the RTL that lands, whose ``ck_inject`` has the AXI read
-port registers and whose ``ck_link`` drops a replay started in the cycle of low-power entry. Every netlist was synthesized afresh by the netlist rule of the Makefile.
-The units ran as the targets ``gate-test-name`` that ``gate-test`` calls, one or two builds at a
-time beside ``make synth`` and ``make gate-reset``, on a machine that other jobs loaded to an
-average of 2 to 38 on its eight cores. Cells are standard cells after synthesis, without the
-SRAM macros, and the instances are those of each node that take the netlist. Build and run are
-wall-clock time. The build limit was the default 2,400 s for the rows without a limit given.
+Every netlist was synthesized afresh by the netlist rule of the Makefile, and the units ran as
+the targets ``gate-test-name`` that ``gate-test`` calls. The netlist column gives the commit of
+the RTL. Cells are standard cells after synthesis, without the SRAM macros, and the instances
+are those of each node that take the netlist. Build and run are wall-clock time, and the build
+limit was the default 2,400 s for the rows without a limit given.
 
-==============  =======  ======  =========  ===============  =====  ===========================
-unit            cells    macros  instances  build            run    result
-==============  =======  ======  =========  ===============  =====  ===========================
-``ck_pwr``        1,496       0  1 of 1     797 s (3,600)    8 s    pass
-``ck_obuf``       8,228       0  6 of 8     551 s (3,600)    3 s    pass
-``ck_xbar``      13,389       0  1 of 1     999 s (3,600)    6 s    pass
-``ck_swalloc``   28,677       0  1 of 1     1,474 s          13 s   pass
-``ck_ibuf``      15,374       2  1 of 8     1,304 s          13 s   pass
-``ck_link``      12,407       1  6 of 6     2,400 s          \-     stopped at the limit
-``ck_link``      12,407       1  6 of 6     1,329 s (3,600)  24 s   pass
-``ck_csr``       50,643       0  1 of 1     1,819 s          15 s   pass
-``ck_vcalloc``   79,371       0  1 of 1     1,478 s          \-     stopped, see below
-``ck_vcalloc``   79,371       0  1 of 1     540 s            5 s    pass
-``ck_eject``    111,073       1  1 of 1     803 s            4 s    pass
-``ck_inject``   160,695       2  1 of 1     528 s            4 s    pass
-``ck_inject``   160,830       2  1 of 1     1,645 s          4 s    pass, RTL of ``c689e55``
-``ck_link``      12,389       1  6 of 6     827 s            3 s    pass, RTL of ``fe538fb``
-==============  =======  ======  =========  ===============  =====  ===========================
+==============  ===========  =======  ======  =========  ===============  =====  ====================
+unit            netlist      cells    macros  instances  build            run    result
+==============  ===========  =======  ======  =========  ===============  =====  ====================
+``ck_pwr``      ``b054d32``    1,496       0  1 of 1     797 s (3,600)    8 s    pass
+``ck_obuf``     ``b054d32``    8,228       0  6 of 8     551 s (3,600)    3 s    pass
+``ck_xbar``     ``b054d32``   13,389       0  1 of 1     999 s (3,600)    6 s    pass
+``ck_swalloc``  ``b054d32``   28,677       0  1 of 1     1,474 s          13 s   pass
+``ck_ibuf``     ``b054d32``   15,374       2  1 of 8     1,304 s          13 s   pass
+``ck_link``     ``b054d32``   12,407       1  6 of 6     2,400 s          \-     stopped at the limit
+``ck_link``     ``b054d32``   12,407       1  6 of 6     1,329 s (3,600)  24 s   pass
+``ck_csr``      ``b054d32``   50,643       0  1 of 1     1,819 s          15 s   pass
+``ck_vcalloc``  ``b054d32``   79,371       0  1 of 1     1,478 s          \-     stopped, see below
+``ck_vcalloc``  ``b054d32``   79,371       0  1 of 1     540 s            5 s    pass
+``ck_eject``    ``b054d32``  111,073       1  1 of 1     803 s            4 s    pass
+``ck_inject``   ``b054d32``  160,695       2  1 of 1     528 s            4 s    pass
+``ck_inject``   ``c689e55``  160,830       2  1 of 1     1,645 s          4 s    pass
+``ck_link``     ``fe538fb``   12,389       1  6 of 6     827 s            3 s    pass
+==============  ===========  =======  ======  =========  ===============  =====  ====================
+
+The RTL of ``ck_link`` is unchanged since ``fe538fb``. Since ``b054d32`` the RTL has changed in
+``ck_csr`` (``1650040``, ``a9ceaac`` and ``c0b47dc``) and in ``ck_eject`` (``1650040``), and
+since ``c689e55`` in ``ck_inject`` (``87b1f66`` and ``c1897aa``). The other units are unchanged
+since ``b054d32``, apart from the assertions of ``ck_xbar``.
 
 - Every run that passed ends with ``TEST PASSED`` after 1,958 cycles (20 us), with both messages
   finished and no model error.
 - Verilation took 316 s (``ck_obuf``) to 1,168 s (``ck_csr``) of each build and the C++ compile
-  178 s (``ck_vcalloc``) to 658 s (``ck_link``), and both depended on the load more than on the
-  netlist. The ``ck_eject`` build ran at a load average of 2 to 8 and needed 3.5 GB.
-  The first ``ck_link`` build was stopped at its limit in the C++ compile, at a load average of
-  23 to 38, and the same build passed within the default limit when the load had fallen.
-- The first ``ck_vcalloc`` build was stopped after 1,478 s, still in verilation (2.8 GB), when
-  the machine was down to 1.4 GB of free memory beside the Icarus compile of ``gate-reset``
-  (7.8 GB) and a layout run. A second build was stopped at its start, because the layout then
-  held 12.4 GB and the ``ck_eject`` build 3.5 GB. The third passed at a load average of 4 to 15.
-- The ``ck_inject`` netlist was synthesized at the end, in 5.4 minutes at a low load, but not
-  built. With the layout at 12.9 GB and the third ``ck_vcalloc`` build at 2.8 GB, 5 GB were
-  left, and the ``ck_eject`` build of two thirds its size had needed 3.5 GB. No time was left
-  for a build after ``ck_vcalloc``. The bench needs no change for it beyond those given under
-  Unit netlists, so ``gate-test`` with every unit has still to be run once.
+  178 s (``ck_vcalloc``) to 658 s (``ck_link``). The ``ck_eject`` build needed 3.5 GB. The first
+  ``ck_link`` build was stopped at its limit in the C++ compile, and the same build passed in
+  1,329 s.
+- The first ``ck_vcalloc`` build was stopped after 1,478 s, still in verilation (2.8 GB), and a
+  second at its start, both for lack of memory. The third passed.
+- The ``ck_inject`` netlist of ``b054d32`` took 5.4 minutes to synthesize. The bench needs no
+  change for it beyond those given under Unit netlists.
 - Under ``make -j2`` the target synthesizes every missing netlist before it starts any build.
-  The unit netlists took from 16 s (``ck_pwr``) to 24 minutes (``ck_eject``) of yosys at a load
-  average of 20 to 30.
+  The unit netlists took from 16 s (``ck_pwr``) to 24 minutes (``ck_eject``) of yosys.
 - To show that the netlist is in the data path, we ran ``make gate-test GATE_UNIT=ck_xbar`` once
   on a copy of an earlier netlist (``58b7a99``) in which the ``OR4x1`` cell that drives
-  ``out_flit[100]`` was an ``AND4x1``. The reference model reported byte 12 of the flits leaving node 0 on port 0 with bit
-  4 cleared, from cycle 1,370 on, and the target failed.
+  ``out_flit[100]`` was an ``AND4x1``. The reference model reported byte 12 of the flits leaving
+  node 0 on port 0 with bit 4 cleared, from cycle 1,370 on, and the target failed.
 - An earlier build with a ``ck_link`` netlist and the platform's flop models was stopped after
   75 minutes.
 - ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` of
-  ``b054d32`` (706,629 cells, 25 macros). Every control output is known from the first cycle of
-  reset to the end of the run. The target took 25 minutes at a load average of 23 to 38, of
-  which Icarus took about 18 minutes (and 7.8 GB) to compile the netlist and 7 minutes to load
-  and run its 72 cycles, so the block is far too slow in Icarus for a traffic test.
+  ``097d4ee`` (705,506 cells, 25 macros), and before that passed on ``b054d32`` (706,629 cells).
+  Every control output is known from the first cycle of reset through the 71 cycles checked. On
+  ``b054d32`` the target took 25 minutes, of which Icarus took about 18 minutes and 7.8 GB to
+  compile the netlist and 7 minutes to load and run its 72 cycles. The block is far too slow in
+  Icarus for a traffic test.
 
 Power
 -----
@@ -823,8 +826,8 @@ gated at idle. Two lines follow the target line's inputs and stand beside it, ne
 The report then lists the twenty largest contributors to idle power, each with its leakage and
 cell count. A register or macro is counted by its RTL signal, and other cells by the
 synthesized instance that holds them, all with their indices dropped, so that a whole table, or
-every copy of a unit, shows as one line. This list is where we look for logic that still toggles, or still leaks, with every port in
-low power.
+every copy of a unit, shows as one line. This list is where we look for logic that still
+toggles, or still leaks, with every port in low power.
 
 Verilator's SAIF counts the time before the dump starts as time at zero, so
 ``scripts/saif_activity.py`` takes the duty of each signal over the dump window alone. Figures
@@ -842,7 +845,7 @@ Clock network
 
 OpenSTA caps the toggle rate of every pin at one toggle per slew, with the slew from its delay
 calculation. Before placement a clock gate drives all the flops of its unit on one unbuffered
-net, so the gated clock nets had slews of several nanoseconds, and the cap cut the clock rate of
+net. The gated clock nets had slews of several nanoseconds, and the cap cut the clock rate of
 the gated flops. We measured this on a netlist of one gate driving 1,000 ``DFFHQNx1`` flops,
 with the enable always high and the same libraries and clock as ``make power``:
 
@@ -854,15 +857,15 @@ gate cell  net slew   toggles per ns at the flops   power
 either     0 ps, set  0.72                          0.414 mW
 =========  =========  ============================  ========
 
-This is why the load figure rose from 20.30 mW (the design of ``7fcb876``) to 27.58 mW
-(``a5e1f08``) when ``ck_clock_gate`` moved to the x4 cell. The RTL between those two runs differs only in ``ck_clock_gate``, ``ck_pwr`` and
-``ck_csr``, and the last two added clock gates, which can only lower the power. The earlier
-figure undercounted the clock power of every gated flop, and the later one still does for a gate
-whose net is slow enough, so neither is a clean figure. The per-unit split of the rise was not
-measured, because the per-unit figures of the earlier run were not kept and its netlist was not
-rebuilt. ``syn/power.tcl`` now sets a slew of zero, that of the ideal clock, on every pin of the
-clock network, so the figure no longer depends on the gate's drive. With it the load figure of
-``78cd2ad`` is 38.18 mW.
+This is why the load figure rose from 20.30 mW (the design of ``7fcb876``) to 27.58 mW (``a5e1f08``)
+when ``ck_clock_gate`` moved to the x4 cell. The RTL between those two runs differs only in
+``ck_clock_gate``, ``ck_pwr`` and ``ck_csr``, and the last two added clock gates, which can only
+lower the power. The earlier figure undercounted the clock power of every gated flop, and the later
+one still does for a gate whose net is slow enough. Neither is a clean figure. The per-unit split of
+the rise was not measured, because the per-unit figures of the earlier run were not kept and its
+netlist was not rebuilt. ``syn/power.tcl`` now sets a slew of zero, that of the ideal clock, on
+every pin of the clock network, so the figure no longer depends on the gate's drive. With it the
+load figure of ``78cd2ad`` is 38.18 mW.
 
 OpenSTA derives a clock gate's output rate from the probability that its enable is high, which
 it propagates through the enable's logic with every input taken as independent, and it adds
@@ -885,7 +888,7 @@ Benches with the same top, the same expanded file list and the same build flags 
 so the torus rows of both sizes (``tb_9.f`` reads ``tb_32.f``) and the assertion rows of the
 link, eject and router benches need no build of their own.
 
-Work starts in order of its expected length, so the longest chain of build and test starts
+Work starts in order of its expected length. The longest chain of build and test starts
 first. A bench's chain is its build and then its longest test, or all of its tests spread over
 the cores where that is longer, so that on a few cores the benches with the most tests build
 first. The lengths come from ``build/sim/durations.json``, which each run rewrites (a build
@@ -911,7 +914,7 @@ for example:
 Without one, the C++ is built at ``-O1``, with Verilator's run-once code at ``-O0``. The file
 that holds a test's own sequence is also compiled at ``-O0`` when its initial-block coroutine is
 longer than 20,000 lines, because gcc takes minutes to optimize such a function and it runs only
-a few steps a cycle. Every bench is verilated with ``--unroll-count 4``, so loops of more than
+a few steps a cycle. Every bench is verilated with ``--unroll-count 4``. Loops of more than
 four turns stay loops.
 
 Verilator 5.052 miscompiles one construct that this makes more likely. In an initial block, or a
@@ -936,8 +939,10 @@ that differ from the unmodified build are compiled again. A fault is killed only
 fails while the unmodified design passes it. A build error or a wall-clock time-out (five times
 the unmodified run, at least two minutes) is reported as a failure, never as a kill.
 
+``scripts/mutants.py locate`` follows rows whose lines moved or whose files were split, ``find``
+runs one row against several tests, and ``apply`` writes a copy with one row applied.
 ``scripts/mutants.py draw`` adds the rows that a unit's share in ``dv/mutants/units.tsv`` still
-lacks, on lines that no row uses, so a unit that lands later, or a unit that lost a row, gets its
+lacks, on lines that no row uses. A unit added later, or a unit that lost a row, gets its
 rows without a change to the others.
 
 When a row's line no longer holds its old text, the runner looks for the text in the file. One
@@ -947,13 +952,13 @@ the table.
 
 ``.ci/run`` runs lint, elab and each proof task of ``make formal`` beside ``mutants.py run
 --with-tests``, which runs every test and every planted fault on the same cores, and ends with the
-total ``N passed, N failed``. Each proof task takes one core, and the longest start first.
-Compiles go through ccache, whose cache starts empty in a fresh clone, so it saves only the C++
-that two builds have in common.
+total ``N passed, N failed``. A missing target or summary counts as a failure. Each proof task takes
+one core, and the longest start first. Compiles go through ccache, whose cache starts empty in a
+fresh clone. It saves only the C++ that two builds have in common.
 
-On two cores (``taskset -c 0,1``, clean clone with an empty HOME, design of ``8edb507``) a run
-took 62 minutes, with both cores busy throughout, while other jobs held the machine's other six
-cores. The work per step was:
+On two cores (``taskset -c 0,1``, clean clone with an empty HOME, on ``8edb507``) a run of the
+369 rows of that design took 62 minutes, with both cores busy throughout. This release has 385
+rows. The work per step was:
 
 .. list-table::
    :header-rows: 1

@@ -7,8 +7,8 @@ H1, which connect the router to the network interface inside the block. The netw
 reads message payload from host memory over a 256-bit AXI4 master, writes arriving payload to
 memory and reports completions. Software configures the block over APB.
 
-This document describes what is seen at the ports and in the registers. Numbers that a
-testbench needs are given once, here. Types and field positions are those of ``ck_pkg``.
+This document describes what is seen at the ports and in the registers. Types and field
+positions are those of ``ck_pkg``.
 
 Clock and reset
 ---------------
@@ -19,16 +19,15 @@ synchronized inside the block and takes effect three rising edges after ``rst_n`
 
 While ``rst_n`` is low and until the internal release, no port accepts a transfer:
 ``cmd_rsp.ready``, ``apb_rsp.pready``, ``axi_req.aw_valid``, ``axi_req.w_valid``,
-``axi_req.ar_valid``, ``cpl_req.valid`` and every ``phy_tx.valid`` are low. The command port and APB stay
-held off in the first cycle after the internal release, so a command or access offered from
+``axi_req.ar_valid``, ``cpl_req.valid`` and every ``phy_tx.valid`` are low. The command port and APB
+stay held off in the first cycle after the internal release, so a command or access offered from
 reset onwards completes within six rising edges of ``rst_n`` rising. The limit applies to the
-command shown at the release. A command that the host kept shown through the reset is that
-command, and a command queued behind it in the host is shown only after it is taken. The AXI
-slave must be reset with the block, because responses to requests issued before the reset are
-not expected.
+command shown at the release. A command that the host kept shown through the reset is that command,
+and a command queued behind it in the host is shown only after it is taken. The AXI slave must be
+reset with the block, because responses to requests issued before the reset are not expected.
 
 A reset loses every packet inside the node and the packets on its links. Registers return to
-their reset values, so links are disabled and connections are cleared. The neighbours see the
+their reset values. Links are disabled and connections are cleared. The neighbours see the
 link go down, retrain when it comes back, and recover as described under Partner reset. Ongoing
 messages of other nodes to or from the reset node are not retransmitted. They complete with an
 error at the far end (see Message timeout and Sequence gaps), and software resets the affected
@@ -272,8 +271,8 @@ Output port and VC
 The legal outputs of a packet depend on the kind of VC it arrives on.
 
 - Ordered (D0, D1): the output is ``la_port``. The output VC is D1 if the hop crosses the
-  dateline, or if the packet arrived on D1 on a link of the same dimension. Otherwise it is D0, so
-  a turn and injection return to D0.
+  dateline, or if the packet arrived on D1 on a link of the same dimension. Otherwise it is D0.
+  A turn and injection return to D0.
 - Adaptive (A0, A1): any port in ``la_prod``, on A0 or A1, where a credit is free. If none can be
   granted, the packet may take E at ``la_port`` when the bubble test allows an entry.
 - Escape (E): the output is ``la_port`` on E. A packet never leaves E.
@@ -327,7 +326,7 @@ models, and the links are PHY models with a round trip of 40 cycles.
 - Bisection capacity is the number of channels that the smallest cut into two halves of 16 nodes
   crosses in each direction, at one flit per cycle each. A cut across X or Y crosses 16 channels
   each way (a cut across Z crosses 32). Under uniform random traffic 16 of the 31 destinations of
-  a node lie across the cut, so the 16 nodes of one half send 16 x 16/31 times the per-node rate
+  a node lie across the cut. The 16 nodes of one half send 16 x 16/31 times the per-node rate
   across it, and its 16 channels are full at 31/16 = 1.9375 flits per cycle per node.
 - Accepted load is counted on the links. Every flit (header and payload, both classes) that
   crosses the last link into its destination node during the window counts once, and replayed
@@ -342,7 +341,7 @@ Router
 ------
 
 At zero load a header presented to a router input in cycle ``t`` leaves at the output no later
-than cycle ``t + 4``. Switching is packet mode, so the flits of a packet leave an output in
+than cycle ``t + 4``. Switching is packet mode. The flits of a packet leave an output in
 consecutive order with no flit of another packet between them. A flit may leave before the rest of
 its packet has arrived, and the output's valid may drop inside a packet when the input is waiting
 for a flit.
@@ -400,7 +399,7 @@ whose current packet has at most four flits left to read may be held for its nex
 input or by an input with at most four flits left, and a free output may be held by an input with
 at most two flits left. A busy input's bid counts only for an output that no idle input asked for
 in the cycle before, and old heads win over every other bid. Flits left are counted down by one in
-every cycle after the grant, whether a flit is read or not, so under back-pressure an input or
+every cycle after the grant, whether a flit is read or not. Under back-pressure an input or
 output can count as near its tail early. A hold takes its credit at once and turns into a grant in
 the cycle in which both its input and its output are free or read their tails, so when the two
 tails are read in the same cycle the next header follows without a gap. Old heads hold in the same
@@ -412,13 +411,13 @@ reached zero (for example because its downstream is not ready). While the input 
 held output late, the other VCs of the input bid round robin for free outputs, and so does the
 second packet of the holding VC when the hold is for its head. Such a bid is granted at once. The
 hold gives way to it in the cycle in which it wins and in the cycle after any grant to the holding
-VC, so once the held output frees, the hold is put back by at most one packet.
+VC. Once the held output frees, the hold is put back by at most one packet.
 
 Starvation bound. With outputs always ready and packets arriving without gaps, a head that keeps
 its credit is granted within 2,221 cycles of starting to wait (511 cycles to become old, then at
 most ten old heads per input, each granted within nine openings of its output 18 cycles apart plus
 nine cycles from hold to grant). A packet whose flits arrive without gaps at a ready output is
-never late, so the late-output rule leaves the bound unchanged. Picking bids a cycle ahead leaves
+never late. The late-output rule leaves the bound unchanged. Picking bids a cycle ahead leaves
 it unchanged too. Every bid that could take the old head's output in a cycle was picked from the
 same state as the old head, which is picked whenever its output is free or frees soon in the next
 cycle, whatever is taken in the cycle of the pick, so it meets each such bid. A pick whose request
@@ -441,7 +440,7 @@ count, and credits arriving in the same cycle still apply.
 Router core ports
 ~~~~~~~~~~~~~~~~~
 
-The router core ``ck_router`` has a testbench of its own, so its ports are part of this
+The router core ``ck_router`` has a testbench of its own. Its ports are part of this
 specification. Every port index is a router port (0 to 5 links, 6 and 7 host ports).
 
 .. list-table::
@@ -555,7 +554,7 @@ or sequence zero with kind 2.
 
 No error of up to three bits in a word, data or sideword, turns a valid word of one kind or
 sequence number into a valid word of another. The code's Hamming distance of 5 alone does not
-promise this, because a change of kind and sequence number can differ in several bits, so it was
+promise this, because a change of kind and sequence number can differ in several bits. It was
 checked exhaustively (test ``crc_distance``). The same check finds one 3-bit pattern when the
 sequence number is fed before the kind, which is why the kind comes first.
 
@@ -620,7 +619,7 @@ Credits. The cumulative counters make a lost or discarded carrier harmless. The 
 counter applies the difference from the last value it accepted. At most ten packets of one VC
 are outstanding, so the difference never wraps.
 
-Every header and every link-control word carries the current ACK and credit counters, so a
+Every header and every link-control word carries the current ACK and credit counters. A
 change of either rides in the next one that leaves. With the link up, the ACK of a word that
 arrives on ``phy_rx`` in cycle ``r`` leaves on ``phy_tx`` by cycle ``r + 18``, and a packet freed
 in cycle ``f`` (``rx_free_valid``) is credited on ``phy_tx`` by cycle ``f + 16``.
@@ -635,13 +634,13 @@ word at light load.
 
 A CARRIER is sent for an ACK change only when it would otherwise miss its deadline, and it then
 leaves in the deadline's cycle. A CARRIER is also due, with the same 14-cycle wait, when the link
-enters UP, after it receives a good REPLAY, and after 256 cycles in which it has sent nothing, so a
+enters UP, after it receives a good REPLAY, and after 256 cycles in which it has sent nothing. A
 carrier lost on the wire delays credits but never strands them. The 256-cycle keepalive also holds
 while the link is idle with low power disabled, so the partner never reaches its 1,024-cycle
 silence limit.
 
 Carrier deadline. The wait is set by the ACK loop of the replay buffer. A transmitter at full rate
-takes one word a cycle and holds at most 64 unacknowledged words, so the word taken in cycle
+takes one word a cycle and holds at most 64 unacknowledged words. The word taken in cycle
 ``t + 64`` needs the entry of the word taken in cycle ``t``. With the PHY round trip of 40
 cycles the loop is:
 
@@ -702,7 +701,7 @@ good word other than TRAIN. A fresh link must also have loaded its credit counts
 reset). Until it leaves training the link accepts no flit from the router.
 
 The state in ``LINK_STATUS`` shows up from the first cycle ``u`` after training. A word is chosen
-two cycles before it is on ``phy_tx``, so the last TRAIN word is on ``phy_tx`` by cycle ``u + 1``
+two cycles before it is on ``phy_tx``. The last TRAIN word is on ``phy_tx`` by cycle ``u + 1``
 and the first word after training (a REPLAY marker, a CARRIER, a NAK or a flit) in cycle ``u + 2``
 or later. An APB read whose setup phase falls in the cycle of that first word, or later, therefore
 returns up unless the link has left up again.
@@ -745,15 +744,15 @@ good word that shows the partner not fresh, or after 1,024 cycles without any wo
   sending. Its count of each downstream VC becomes the number of packets granted to that output
   and not yet started, and it takes the partner's counters in that word as its new baseline.
 - The surviving receiver completes any packet it was receiving with poisoned filler flits up to
-  the length in its header, so the router and the destination end it normally.
+  the length in its header. The router and the destination end it normally.
 - The fresh side ignores every link region until it receives a good TRAIN word with ``echo`` set.
   From the first such word it loads its downstream counts from the occupancy and takes the
   counters as its baseline, then applies only later differences. Occupancy alone is not enough,
   because the surviving buffer keeps draining during training.
 
 When both sides are fresh, as in the first bring-up after a reset of the machine, each side acts
-on the other's first good fresh TRAIN word in the same way. Neither has sent a flit yet, so
-nothing is dropped, and each sets the ``echo`` bit that the other waits for. The ``echo`` bit is
+on the other's first good fresh TRAIN word in the same way. Neither has sent a flit yet.
+Nothing is dropped, and each sets the ``echo`` bit that the other waits for. The ``echo`` bit is
 set by every fresh TRAIN word that this side acts on, and cleared by the first good word that
 shows the partner not fresh (a TRAIN word without ``fresh`` or any other good word) or by 1,024
 cycles without any word while the link is enabled.
@@ -861,14 +860,14 @@ same generation and keeps the windows that point at one receiver within its 256 
 Every request header carries the receiver's receive connection and every response header the
 sender's send connection. A packet whose connection is not enabled, whose source is not the
 connection's node, or whose generation differs is dropped and counted (``drop_pkt``). Software
-changes the generation whenever it resets a connection, so packets left in the network from
+changes the generation whenever it resets a connection. Packets left in the network from
 before a reset cannot join a new message.
 
 Commands
 ~~~~~~~~
 
 The host writes 32-byte descriptors (``ck_cmd_desc_t``) to the command port with a queue number
-``qid`` of 0 to 3. Each queue is served in order, and the four queues are served round robin, so a
+``qid`` of 0 to 3. Each queue is served in order, and the four queues are served round robin. A
 queue waiting for its connection's window does not block the others. The order between messages
 of different queues is free, also on one connection.
 
@@ -919,7 +918,7 @@ or a length of zero or above 1 MiB is refused. It completes with status BAD_CMD,
 length echoed and seq zero, takes no sequence number and sends nothing. Refused commands complete
 in the order they were accepted, through a buffer of two, and ``cmd_error`` is counted.
 
-A command is accepted only while a completion slot is free, so back-pressure on the completion
+A command is accepted only while a completion slot is free. Back-pressure on the completion
 port stalls command acceptance, never ejection. Each issued message of a connection takes the next
 16-bit sequence number, starting at zero after the connection is reset, and at most ``window``
 messages of a connection are unanswered. A window slot is freed by the message's ACK, NACK or
@@ -943,7 +942,7 @@ Each host port has a queue of two issued messages. The interface cuts one packet
 turn from the head message of each port's queue and from the rendezvous transfers that are cleared
 to send (see Rendezvous below), and prefers a packet for the host port that did not take the last
 packet with payload. A message leaves its queue when its last eager packet, or its RTS, has been
-cut, so the messages of one connection leave in sequence order.
+cut. The messages of one connection leave in sequence order.
 
 Eager packets and RTS travel on VC 0, DATA on VC 2 or VC 3, ACK and NACK on VC 5 and CTS on VC 7.
 All but DATA go through the host port of the node pair. A header with payload is sent once the
@@ -962,7 +961,7 @@ register's load enable (``r_valid`` and ``r_ready``), so that the register holds
 beats. A beat returned with SLVERR or DECERR is sent as a poisoned flit and counted
 (``read_error``). DATA packets are read the same way.
 
-Rendezvous. The RTS is cut where the message's EAGER_FIRST would be, so it keeps its connection's
+Rendezvous. The RTS is cut where the message's EAGER_FIRST would be. It keeps its connection's
 order. It is header only (``len`` 0, head and tail, ``adaptive`` 0) and carries ``addr``,
 ``total``, ``imm`` and ``xfer``, the message's entry number (0 to 63), besides ``conn``, ``gen``
 and ``seq``. Nothing is read for it.
@@ -1022,7 +1021,7 @@ bursts of 32-byte beats and ID 0, one burst per packet or two where it crosses a
 with WSTRB covering only the message's bytes on a short last beat. A poisoned flit is written with
 WSTRB zero, and the other flits of its packet are written normally. Up to 8 bursts are
 outstanding. Writes of different messages, and the bursts of one message, may reach memory in any
-order, so two messages aimed at the same bytes leave either one's data.
+order. Two messages aimed at the same bytes leave either one's data.
 
 Rendezvous. An RTS stores the address, total length and immediate in its entry and asks the
 injection side for a CTS, which carries the entry's index in ``tracker``, the RTS's ``xfer``,
@@ -1042,16 +1041,16 @@ is accepted, and its payload written at the entry's ``addr + offset``, only if a
 
 A DATA packet that fails any of them is dropped with its payload, nothing is written, and both
 ``drop_pkt`` and ``data_drop`` are counted. That includes a DATA packet for an entry that has
-received all its blocks, timed out, been closed, released or reused. Each accepted packet counts its 256-byte
-block, and the entry has all its bytes when as many packets have been accepted as the message has
-blocks. A block delivered twice is not detected, because the network delivers every packet once.
-Every RTS that passes the header checks is counted as ``rts_received``, whether it is given an
-entry or refused.
+received all its blocks, timed out, been closed, released or reused. Each accepted packet counts its
+256-byte block, and the entry has all its bytes when as many packets have been accepted as the
+message has blocks. A block delivered twice is not detected, because the network delivers every
+packet once. Every RTS that passes the header checks is counted as ``rts_received``, whether it is
+given an entry or refused.
 
 A message is complete when all its bytes are accounted for and all its write responses are back.
 Its status is WRITE_ERR if any write response was SLVERR or DECERR (each counted as
 ``write_error``), else READ_ERR if any flit was poisoned, else OK. The entries of a receive
-connection are released in sequence order, whichever of them completes first, so an eager message
+connection are released in sequence order, whichever of them completes first. An eager message
 behind a rendezvous message of the same connection waits for it. The head entry, once complete,
 releases a receive completion and sends an ACK with its status to the sender, and the entries
 behind it follow as they complete. A head that times out is released with a TIMEOUT completion
@@ -1076,12 +1075,12 @@ these hold for its packet:
 - its header has left the check stage,
 - its CTS or NACK, if it has one, has been taken by the injection side.
 
-The interface counts these per host output rather than per packet, so a credit can also wait
-behind a header still in the check stage or a CTS or NACK still queued for another packet of the
-same output, but it is never returned earlier than the rule allows. The credit reaches the
-router's ``out_credit`` two cycles after the last of the three events. A VC 5 credit reaches it
-one cycle after the response's tail is taken. With ``resp_ready`` held low, each host output therefore takes at most
-four request packets that need a CTS or NACK, and its responses are still taken.
+The interface counts these per host output rather than per packet. A credit can also wait behind a
+header still in the check stage or a CTS or NACK still queued for another packet of the same output,
+but it is never returned earlier than the rule allows. The credit reaches the router's
+``out_credit`` two cycles after the last of the three events. A VC 5 credit reaches it one cycle
+after the response's tail is taken. With ``resp_ready`` held low, each host output therefore takes
+at most four request packets that need a CTS or NACK, and its responses are still taken.
 
 Tracker full. An EAGER_FIRST or RTS that finds all 256 entries in use is answered with a NACK
 (status NACK) and ``nack_sent`` is counted. The EAGER_NEXT packets of a refused eager message are
@@ -1109,7 +1108,7 @@ of its write bursts has its AW handshake (AWVALID and AWREADY). A packet is acce
 header passes the checks above (an EAGER_NEXT that continues the message, or a DATA packet for
 its entry). That is at least two cycles after its header is taken, later while the write path
 is full, and can be before its payload is taken. Each start takes the value of ``MSG_TIMEOUT``
-in its cycle, so a write to the register applies to the timers started after it, and a timer
+in its cycle. A write to the register applies to the timers started after it, and a timer
 started while it was zero does not run.
 
 A timer last started in cycle T expires at the end of cycle T + ``MSG_TIMEOUT``, unless it
@@ -1120,26 +1119,26 @@ therefore measures inactivity of both the sender and the memory. A message whose
 accepted, and whose bursts are issued, less than ``MSG_TIMEOUT`` cycles apart never times out,
 and a head whose memory never answers times out ``MSG_TIMEOUT`` cycles after its last start.
 
-A timed-out message completes with status TIMEOUT and no ACK. ``rx_timeout`` is counted, and
-its interrupt source is set, when its completion enters the completion queue. The message is
-released in its turn like a complete entry, without waiting for its write responses. With the
-completion port ready and no other release or completion waiting, its completion is offered on
-the port in cycle T + ``MSG_TIMEOUT`` + 5, and later otherwise. From the cycle after expiry on,
-packets of the message are dropped without a write and counted as ``drop_pkt``, and DATA
-packets also as ``data_drop``. Bursts that it had accepted before are still issued, and their
-responses are taken as usual, with SLVERR or DECERR still counted as ``write_error``. The tracker entry is freed
-when the completion enters the completion queue, or when the last outstanding write response
-of the message is taken, whichever is later. Nothing is released when those responses return,
-neither a second completion nor an ACK. Until it is freed, the entry counts toward Tracker full.
-The next entry of the connection becomes the head when the TIMEOUT completion is released, and
-its timer starts then. The sender gets no ACK and completes the message with its own timeout.
+A timed-out message completes with status TIMEOUT and no ACK. ``rx_timeout`` is counted, and its
+interrupt source is set, when its completion enters the completion queue. The message is released in
+its turn like a complete entry, without waiting for its write responses. With the completion port
+ready and no other release or completion waiting, its completion is offered on the port in cycle T +
+``MSG_TIMEOUT`` + 5, and later otherwise. From the cycle after expiry on, packets of the message are
+dropped without a write and counted as ``drop_pkt``, and DATA packets also as ``data_drop``. Bursts
+that it had accepted before are still issued, and their responses are taken as usual, with SLVERR or
+DECERR still counted as ``write_error``. The tracker entry is freed when the completion enters the
+completion queue, or when the last outstanding write response of the message is taken, whichever is
+later. Nothing is released when those responses return, neither a second completion nor an ACK.
+Until it is freed, the entry counts toward Tracker full. The next entry of the connection becomes
+the head when the TIMEOUT completion is released, and its timer starts then. The sender gets no ACK
+and completes the message with its own timeout.
 
 Connection reset. SCONN_RESET completes every unanswered message of the connection with TIMEOUT,
 without counting it. An ACK or NACK that reaches the sender later for one of them carries the
 old generation, so it matches no unanswered message and is dropped and counted (``drop_pkt``),
 never taken by a new message of the same sequence number.
 
-RCONN_RESET sets the expected sequence number to zero and closes the newest message, so its later
+RCONN_RESET sets the expected sequence number to zero and closes the newest message. Its later
 EAGER_NEXT packets are dropped. Each entry of the connection is found complete or closed at the
 moment the reset is applied, and that never changes afterwards:
 
@@ -1149,7 +1148,7 @@ moment the reset is applied, and that never changes afterwards:
   need not be done. It is released in its turn with its receive completion and ACK once its write
   responses are back, as without the reset, and SLVERR or DECERR gives WRITE_ERR as usual. The
   ACK goes to the message's own sender and send connection with the message's generation, not
-  to those software has since written, so a sender that was reset as well drops it instead of
+  to those software has since written. A sender that was reset as well drops it instead of
   matching it to a new message of the same number.
 - Every other entry is closed and never becomes complete. A DATA packet for it is dropped and
   counted as ``drop_pkt`` and ``data_drop``, whatever its generation, and nothing is written. The
@@ -1167,8 +1166,8 @@ of the messages numbered from zero after it, so the order of release does not ch
 entry does not hold the entries behind it, because it leaves the list without waiting for its
 writes. The receive completions and ACKs of the connection leave in sequence order among the
 entries that are released, those of the old numbering first. A closed entry keeps its tracker
-entry until it is freed, so it counts toward Tracker full, and it is never timed out. Software
-still changes the generation with the reset, so old packets also fail the connection check.
+entry until it is freed. It counts toward Tracker full, and it is never timed out. Software
+still changes the generation with the reset. Old packets also fail the connection check.
 
 Completions
 ~~~~~~~~~~~
@@ -1186,7 +1185,7 @@ takes its place in this order with its TIMEOUT record (see Message timeout).
 A connection reset does not reorder send completions, although the new messages are numbered from
 zero again. The messages issued before SCONN_RESET complete, in sequence order among themselves,
 ahead of every message issued after it. An old message is released once the messages before it
-have completed and its last packet has been injected, whatever the new numbering, so it never
+have completed and its last packet has been injected, whatever the new numbering. It never
 waits for a new message with the same number and its entry is freed with its completion.
 
 - Old messages whose last packet had left before the reset complete with TIMEOUT right after it,
@@ -1242,7 +1241,7 @@ stage only for room in the write path's queues, which drain through AW and W, an
 two cycles in which a release of its own connection, an ACK entering the response queue, or a
 connection reset is applied. It never waits for the response queue, the completion port or the
 entries of another message. When the injection side stops taking responses, the interface holds
-back VC 0 credits instead (see Response queue and request credits), so the router stops
+back VC 0 credits instead (see Response queue and request credits). The router stops
 delivering requests to the host outputs while their responses go on being taken.
 
 Responses always sink. One response header per cycle is taken from the two host outputs,
@@ -1364,13 +1363,13 @@ not idle and on a refused entry. A torus port requests low power (``pwr_ctl.requ
 in which it is idle and was idle in each of the ``PWR_IDLE`` cycles before it. Demand
 (``pwr_ctl.wake``) is ``out_demand[p]`` or not ``in_empty[p]``, or ``PWR_IDLE`` zero. Demand wins
 in every cycle. When traffic arrives in the cycle in which the count expires, the port is not
-idle in that cycle, so no request is made and the count restarts.
+idle in that cycle. No request is made and the count restarts.
 
 Entry handshake
 ~~~~~~~~~~~~~~~
 
-The four words are link-control words. Like every control word they carry the link region, so
-the ACK and every credit that was due reach the partner with them. The argument is a request
+The four words are link-control words. Like every control word they carry the link region.
+The ACK and every credit that was due reach the partner with them. The argument is a request
 number. A link adds one (modulo 256) for every LP_REQ it sends and sends the new value with it.
 LP_ACK and LP_NAK carry the number of the LP_REQ they answer, and LP_CANCEL the number of the
 LP_REQ it withdraws. The number lets a side ignore an answer to, or a withdrawal of, a request
@@ -1441,8 +1440,8 @@ the request it answered makes it a plain requester again.
 
 NAK and REPLAY never end a wait after LP_ACK, because the partner may enter on that LP_ACK while
 the NAK or REPLAY only answers a bit error. The transmitter answers a NAK with REPLAY as usual and
-the side keeps waiting. The LP_REQ acknowledged every sequenced word, so such a NAK names the next
-sequence number and the REPLAY resends nothing. The REPLAY leaves after the LP_ACK, so a requester
+the side keeps waiting. The LP_REQ acknowledged every sequenced word. Such a NAK names the next
+sequence number and the REPLAY resends nothing. The REPLAY leaves after the LP_ACK. A requester
 that enters does so before it sees the REPLAY, and a requester whose LP_ACK was corrupted ends its
 handshake on it. The responder then waits for the requester's next sequenced word or for the 512
 cycles. A REPLAY still unsent when a side enters is dropped. Ending a wait on a NAK or REPLAY
@@ -1452,7 +1451,7 @@ for the wake probe.
 Demand (``pwr_ctl.wake``) withdraws the request while the requester waits for the answer, unless
 it has answered a crossing LP_REQ with LP_ACK. An LP_REQ that has not left yet is not sent.
 Otherwise the requester sends LP_CANCEL and ignores an LP_ACK that arrives later. The responder
-enters only when ``lock`` falls and the requester's PHY stays on, so withdrawing is safe. A
+enters only when ``lock`` falls and the requester's PHY stays on. Withdrawing is safe. A
 REPLAY would not do as the withdrawal, because it may only answer the responder's NAK. A
 withdrawn request does not pulse ``pwr.refused``. Demand that arrives later, from the cycle in
 which the requester acts on its LP_ACK, or at a side that has sent LP_ACK, does not stop the
@@ -1484,13 +1483,13 @@ PHY sideband
      - in
      - the partner's PHY is waking
 
-The link raises ``lp_req`` only in a cycle in which ``phy_tx.valid`` is low, and sends nothing
-from then until it trains after the wake. The PHY asserts ``lp_ack`` once it is in low power.
-While either PHY is in low power or waking, the other side sees ``lock`` low. ``wake_det`` must
-stay high for at least two cycles, and a link notes it within one. The link holds ``lp_req``
-until ``lp_ack`` rises, even when demand arrives first. If ``lp_ack`` has not risen 256 cycles
-after ``lp_req`` rose, that is a wake error, and the link drops ``lp_req`` and wakes. From the cycle ``lp_req`` rises until training starts, the link
-ignores ``phy_rx.valid`` and ``lock``.
+The link raises ``lp_req`` only in a cycle in which ``phy_tx.valid`` is low, and sends nothing from
+then until it trains after the wake. The PHY asserts ``lp_ack`` once it is in low power. While
+either PHY is in low power or waking, the other side sees ``lock`` low. ``wake_det`` must stay high
+for at least two cycles, and a link notes it within one. The link holds ``lp_req`` until ``lp_ack``
+rises, even when demand arrives first. If ``lp_ack`` has not risen 256 cycles after ``lp_req`` rose,
+that is a wake error, and the link drops ``lp_req`` and wakes. From the cycle ``lp_req`` rises until
+training starts, the link ignores ``phy_rx.valid`` and ``lock``.
 
 Wake
 ~~~~
@@ -1546,7 +1545,7 @@ With the 40-cycle round trip and the PHY's 256-cycle entry limit, the first flit
 about 630 cycles after the demand. A requester that acts on the LP_ACK in the cycle the demand
 arrives takes about 30 cycles less. Traffic that arrives meanwhile waits in the router.
 
-Replay around low power. Entry needs every sequenced word acknowledged and no NAK due, so a
+Replay around low power. Entry needs every sequenced word acknowledged and no NAK due. A
 link never wakes with words to resend. A word corrupted just before entry leaves its sender not
 idle and its receiver waiting, so entry waits until the replay has delivered it, exactly once. A
 word corrupted after the wake is replayed as on any up link. If a partner was reset while the
@@ -1563,16 +1562,16 @@ Wake error
 
 A wake error is a PHY that does not reach low power within 256 cycles of ``lp_req`` rising, or a
 link that is not up again within 4,096 cycles of ``lp_req`` falling. The link reports it once per
-wake with a one-cycle ``pwr.wake_error`` pulse and goes on training. The 4,096 cycles run from
-the fall of ``lp_req`` that ends low power. Wake probes in the training that follows neither
-restart them nor count as wake errors, whether or not ``lp_ack`` rises during a probe. ``ck_pwr`` passes it on as the
-port's ``wake_error`` event, which is counted and raises the interrupt.
+wake with a one-cycle ``pwr.wake_error`` pulse and goes on training. The 4,096 cycles run from the
+fall of ``lp_req`` that ends low power. Wake probes in the training that follows neither restart
+them nor count as wake errors, whether or not ``lp_ack`` rises during a probe. ``ck_pwr`` passes it
+on as the port's ``wake_error`` event, which is counted and raises the interrupt.
 
 Clock enables and SRAM sleep
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ck_pwr`` drives the router's clock enables. Each enable is high whenever its unit can receive
-work in that cycle, so raising it never lags demand.
+work in that cycle. Raising it never lags demand.
 
 - ``port_clk_en[p]`` of a torus port is low only while the port is in state LOW with
   ``out_demand[p]`` low and ``in_empty[p]`` high. It rises in the same cycle as
@@ -1597,7 +1596,7 @@ work in that cycle, so raising it never lags demand.
 
 ``ck_icn`` gates the clocks of ``ck_inject`` and ``ck_eject`` through one ``ck_clock_gate``
 each. A unit's clock runs while its ``idle`` is low and in every cycle in which an input brings
-it work, so the first cycle of that work is always clocked:
+it work. The first cycle of that work is always clocked:
 
 - ``ck_inject``: ``cmd_req.valid``, ``axi_rsp.r_valid``, a slot freed at the H0 or H1 input, a
   response to send or a response received from ``ck_eject``, and ``SCONN_RESET``.
@@ -1623,7 +1622,7 @@ cycle whose rising edge can change its group:
 - configuration registers, connection tables, IRQ_STATUS, counters and event registers of
   ``ck_csr`` in the cycles of a write to them or of an event.
 
-Every flop behind these gates has an asynchronous reset, so the gates stay closed during reset.
+Every flop behind these gates has an asynchronous reset. The gates stay closed during reset.
 Counts, requests, events and register values are those of the same logic on the free clock. Only
 the APB transfer state of ``ck_csr`` (two flops, which drive PREADY) and its router event
 register (24 flops) stay on the free clock. The transfer state must see PSEL in any cycle, and

@@ -1,20 +1,31 @@
 Measurements and investigations
 ===============================
 
-These notes keep the measurements behind the block's results and known issues, and the attempts
-made on the targets that are still missed.
-
 Torus throughput
 ----------------
 
-The 4 x 4 x 2 torus accepts 47.8 % of bisection capacity at full offered load against the target
-of 55 % (``make torus``, ``torus_432_load``, 190,000 cycles, on ``b054d32``, before the AXI read port registers). The
-best figure measured on any design that landed is 48.0 % (``c2c0ccf``). After four attempts the
-target is missed, and the limits found are the host ends, the split of each input buffer's 21
-packet credits between ten VCs, and the buffer's size (see Fourth attempt). One AXI read and one
-write beat per cycle per node cap this message mix at 58.9 %, and the nodes read in only 81.3 %
-of cycles. The routers and links alone carry well over 55 %, so the points are lost at the host
-ends (see Network against host ends).
+The 4 x 4 x 2 torus accepts 47.5 % of bisection capacity at full offered load against the target
+of 55 % (``make torus``, ``torus_432_load``, 190,000 cycles, on ``1650040``), with no loss,
+duplication or deadlock. The same row gave 47.8 % on ``b054d32``, before the AXI read port
+registers, and 48.0 % on ``c2c0ccf``, before the early credit rule, the best figure of any
+design. The torus rows of this section were not rerun after ``1650040``. The RTL has changed
+since in ``ck_csr`` (the ID register ``a9ceaac`` and the two-stage read ``c0b47dc``) and in
+``ck_inject`` (the staging write gate ``87b1f66`` and the R beat load enable ``c1897aa``).
+
+The target is missed at the host ends. One payload flit per cycle at each end caps a node at
+58.1 % (see Ceiling with ideal host ends), and host ends that lose nothing of their own beyond
+one AXI read and one write channel reach at most 52.2 % on average. In the full node the 64-slot
+staging buffer sets the limit at about 49 %, because each payload beat holds its slot for 76 to
+79 cycles (see What caps the full node). On ``b054d32`` the nodes had an AXI read beat in 81.3 %
+of cycles. The routers and links alone carry more than 55 % (see
+Network against host ends). Four attempts on the routers changed the figure by no more than the
+spread between seeds. They found the split of each input buffer's 21 packet credits between ten
+VCs and the buffer's size as the limits inside the network (see Fourth attempt).
+
+The AXI read port registers add two cycles to each payload read. Over 17,000 cycles
+``torus_432_load_short`` gave 46.7, 47.5 and 45.6 % at seeds 12, 112 and 212 with them
+(``0f40ae4``, mean 46.6 %), against 47.6, 47.0 and 47.0 % without them (``35d69db``, mean
+47.2 %), which is within the spread between seeds.
 
 Stalls at the router inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -210,25 +221,26 @@ Offered load counts payload packets only, so RTS, CTS and ACK packets come on to
 
 The RTS, CTS and ACK packets add about 1.5 % to what is offered, so the node carries the whole
 offer at 30 % and falls behind it from 40 % on. Between 45 and 55 % offered it accepts 41 to
-45 %, less than the 47 to 49 % at full load, so accepted never peaks above the full-load figure
+45 %, less than the 47 to 49 % at full load. Accepted never peaks above the full-load figure
 and nothing degrades past saturation. The node carries more only with a deep backlog. With 45 to
 55 % offered its command port is empty in 97 to 99 % of cycles and it holds 12 to 27 messages
 per node without a send completion, at full load 76 with the port stalled in 99 % of cycles.
-With 60 % offered, more than one AXI read channel injects (58.1 %), it accepts 45.2 to 45.6 %.
+With 60 % offered, which is more than one AXI read channel can inject (58.1 %), it accepts 45.2
+to 45.6 %.
 
 At full load (``torus_432_offered_100_<seed>``, ``+breakdown``), the mean node has an AXI read
 beat in 80.1, 83.6 and 82.1 % of cycles and a write beat in 80.1, 83.3 and 81.8 %, against about
 93 % that 55 % needs. Each host output of the router holds a flit that ``ck_eject`` does not take
 in 16.8 to 19.0 % of cycles. A link input waits on an output joined elsewhere in 16.5 to 18.1 %
-of cycles, of which 11.7 to 13.2 points are for H0 or H1 and 4.8 to 4.9 for another link, so
-ejection backs up into the network. The host inputs wait on a joined output in 7.8 to 8.3 % of
+of cycles, of which 11.7 to 13.2 points are for H0 or H1 and 4.8 to 4.9 for another link.
+Ejection backs up into the network. The host inputs wait on a joined output in 7.8 to 8.3 % of
 cycles, nearly all for X and Y links.
 
 So the 7 points are lost at the host ends, not in the routers. The network bench takes both host
 outputs at line rate, up to two flits per cycle, where the interface writes through one AXI
 channel, so it does not tell how much of the ejection loss that single channel costs by itself
 and how much its implementation. The bench runs outside CI in ``make torus``, because its own
-build took 16 minutes on a loaded machine.
+build takes 16 minutes.
 
 We measured the following at the host ends:
 
@@ -268,14 +280,14 @@ sending its oldest queued packet that has a credit. The model is as follows:
 - Headers are taken from both host outputs at once. Payload flits of both outputs go into one
   buffer of B flits, and the write channel takes one flit per cycle from it, oldest packet first
   in the order of their headers. A payload flit is taken only if it fits in the buffer after
-  that cycle's write, so at B = 0 a flit is taken only in the cycle in which it is written. When
+  that cycle's write. At B = 0 a flit is taken only in the cycle in which it is written. When
   both outputs hold a payload flit and only one fits, the flit of the older packet is taken.
 - A packet's credit goes back to its host output and VC in the cycle after its last payload flit
   is written. A header-only packet returns its credit in the cycle after its header is taken,
   but this traffic has none.
 
 One payload flit per cycle bounds a node at 9/8 flit per cycle with headers, which is 58.1 % of
-bisection capacity. Each host output has the router's 4 packet credits per class, so a node holds
+bisection capacity. Each host output has the router's 4 packet credits per class. A node holds
 at most 64 payload flits at its host ends, and the runs at B = 128 and 512 are identical.
 
 These figures were measured on the RTL of ``1650040`` with the bench of ``18c7b71``, as accepted
@@ -334,7 +346,7 @@ allows.
 
 With one AXI master per node the torus accepts at most 52.8 % of bisection capacity at full
 offered load (``net_432_axi_b128_load_112``), and 52.2 % on average over the three seeds at the
-best buffer size. That is below 55 % at every B, so on this design the 55 % target cannot be
+best buffer size. That is below 55 % at every B, so on ``1650040`` the 55 % target cannot be
 met with the specified host interface, even by host ends that lose nothing of their own.
 
 - At B = 0 a host output holds a flit that is not taken in 17.6 to 18.6 % of cycles, and the write
@@ -345,16 +357,17 @@ met with the specified host interface, even by host ends that lose nothing of th
   busy in 94.2 to 94.7 % of cycles. At full load the nodes offer all that their read channels
   can send, 58.1 %, and the accepted load falls to about 52 %, so the network degrades past
   saturation instead of holding 55 %. The host inputs then wait for a credit in 12.9 to 16.5 % of
-  cycles at B = 32 and above and in 22.7 to 24.6 % at B = 0, so the excess backs up from the write
+  cycles at B = 32 and above and in 22.7 to 24.6 % at B = 0. The excess backs up from the write
   channels through the links to the senders.
 
 The ceiling depends on the router. On this RTL the network alone carries 58.8 % at seed 12
 (``net_432_load_12``, the same run cycle for cycle with the bench before this model) and 61.1 % at
 seed 112 (``net_432_load_112``, bench before this model), against 66.1 % at seed 12 on the RTL of
-``e6c1a5d``. The loss comes with the registered
-switch bid (``54295d2``). On its parent ``04f4d6a`` the rows ``net_432_load_12`` and
-``net_432_axi_b128_load_12`` give 66.1 and 54.7 %, and on ``54295d2`` 58.8 and 52.6 %, as on this
-RTL. The same bench and rows on the RTL of ``e6c1a5d`` give the following at full load:
+``e6c1a5d``. The loss comes with the registered switch bid (``54295d2``). On its parent ``04f4d6a``
+the rows ``net_432_load_12`` and ``net_432_axi_b128_load_12`` give 66.1 and 54.7 %, and on
+``54295d2`` 58.8 and 52.6 %, as on this RTL. The single router still meets its 85 % target with the
+registered bid, which was registered to meet the clock. The same bench and rows on the RTL of
+``e6c1a5d`` give the following at full load:
 
 .. list-table::
    :header-rows: 1
@@ -381,7 +394,7 @@ RTL. The same bench and rows on the RTL of ``e6c1a5d`` give the following at ful
      - 54.9 %
 
 On that router the ceiling at B = 128 reaches 55 % at two of three seeds and misses it on
-average by 0.1 point, so even there the target leaves no margin for losses in the interface.
+average by 0.1 point. Even there the target leaves no margin for losses in the interface.
 
 What caps the full node
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -443,8 +456,14 @@ and 212, and the worst node is the largest value at any of the three seeds.
      - 64 (8 reads of 8 beats)
      - 57.1, 56.0, 56.7
      - 60.8
-     - 16.3, 16.3, 17.9 (none free); 74.2, 71.2, 73.1 (less than a maximum packet free)
-     - 42.7; 87.1
+     - 16.3, 16.3, 17.9 (none free)
+     - 42.7
+   * - staging slots with less than a maximum packet free
+     -
+     -
+     -
+     - 74.2, 71.2, 73.1
+     - 87.1
    * - AXI read bursts
      - 8
      - 2.6, 2.9, 2.3
@@ -482,7 +501,7 @@ acceptance to its send completion (4,717 at the worst node). Each node issues 6.
 per 1,000 cycles and releases 5.0 to 5.3, so the backlog grows through the window.
 
 Only the staging buffer is near its size. A slot is reserved when its payload read is issued and
-freed when its flit leaves for the router host input, so by Little's law a beat holds its slot for
+freed when its flit leaves for the router host input. By Little's law a beat holds its slot for
 the occupancy over the read beat rate: 57.1 / 0.750 = 76 cycles at seed 12, and 56.0 / 0.733 = 76
 and 56.7 / 0.717 = 79 cycles at seeds 112 and 212. With 64 slots and 76 cycles the node reads at
 most 64 / 76 = 0.84 beats per cycle, which is 0.95 flits per cycle with a header per 8 beats, or
@@ -494,16 +513,16 @@ because its round trips are long, not because it is short of entries.
 The runs were repeated with ``+breakdown`` as well, with the same accepted figures. No read is
 outstanding in 23.5 to 26.8 % of cycles, and the head of the send queue waits for a host-input
 credit in 26.0 to 28.7 % of cycles. A burst is in flight for 28 cycles (2.6 bursts at 0.094 bursts
-per cycle), so about 48 of the 76 cycles are spent waiting to be injected. Command issue also waits
+per cycle). About 48 of the 76 cycles are spent waiting to be injected. Command issue also waits
 for message room at a host port in 24.5 to 29.0 % of cycles, because a message holds its place in
 the two-entry message queue until its last read is issued.
 
 The 55 % target needs 1.066 flits, or 0.947 payload beats, per cycle per node. At 76 cycles per
 beat that takes 0.947 x 76 = 72 slots, 9 reads of 8 beats, and at about the measured fill of
-89 %, 80 slots (10 reads). With 64 slots a beat must leave within 64 / 0.947 = 68 cycles, and at the
-measured fill within 60, so the wait for injection must fall from about 48 cycles to 32 to 40. More slots
-help only if the wait does not grow with them, and since the send queue's head waits for a credit
-in over a quarter of cycles, the shorter wait is the change we expect to work.
+89 %, 80 slots (10 reads). With 64 slots a beat must leave within 64 / 0.947 = 68 cycles, and at
+the measured fill within 60, so the wait for injection must then fall from about 48 cycles to 32 to
+40. More slots help only if the wait does not grow with them. The send queue's head waits for a
+credit in over a quarter of cycles, and we expect the shorter wait to be the change that works.
 
 Early credits
 ~~~~~~~~~~~~~
@@ -514,7 +533,11 @@ the receiver's credit register was taken off the return path. They move
 bisection capacity at seeds 12, 112 and 212, against 48.0, 46.6 and 47.1 % on ``c2c0ccf``
 without them. The gain is within the spread between seeds, and the 55 % target stays missed.
 The register on ``in_free_valid`` inside ``ck_ibuf`` is not needed by the clock but stays,
-because the router's port timing specifies it.
+because the router's port timing specifies it. At light load ``link_light_load`` counts 1.98
+link control words per 9-flit packet with early credits, and the same 1.98 with the bench run on
+the design without them (``46d899e``). The rumur models of the three link runs find no error
+with the early credit rule (0.96 M to 4.6 M states), as the six runs before it did (0.96 M to
+7.1 M states, ``f464dd6``).
 
 First and second attempts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -523,11 +546,11 @@ A first attempt landed two rules, by which the other VCs of an input may bid whi
 holds waits for a late flit, and an adaptive packet prefers the productive port whose link has
 fewer packets outstanding. They moved ``make torus`` from 47.2 % to 47.3 %. The switch
 allocator's timing change (old heads chosen a cycle ahead, parallel arbiters) and the network
-interface fixes that land with this design give 48.0 %.
+interface fixes that followed give 48.0 % on ``c2c0ccf``.
 
 The second attempt measured the changes below on ``torus_432_load_short`` (seed 12, and seed 15
 where the result was close) and landed none of them. On the design they started from, the row
-gave 47.2 % on seed 12 and 46.4 % on seed 15, so the spread between seeds is as large as any
+gave 47.2 % on seed 12 and 46.4 % on seed 15. The spread between seeds is as large as any
 change measured.
 
 .. list-table::
@@ -560,16 +583,18 @@ change measured.
    * - send side: one packet queue per host port and one for DATA, a staging block per packet
      - 46.9 %
      -
-     - heads without an output VC at the router's host inputs 19 to 31 % of cycles, ordered row 32.7 %
+     - heads without an output VC at the router's host inputs 19 to 31 % of cycles, ordered row 32.7
+       %
 
-The interface change removed the blocking between host ports but moved the wait into the
-router's host inputs, which then wait on dateline and adaptive credits downstream. We took this
-to place the loss in the network, which the network bench has since contradicted. Each input
-buffer is credited in 21 slots of one maximum packet each, whatever the packet's length, with
-one slot reserved per VC and two per escape VC, so 8 VCs share a pool of 9 slots. A pool counted
-in flits is not a candidate, because the requirements give the output units per-VC packet
-credits. The lower injection of the z = 1 layer is not built into the rules, because it reverses
-under small rule changes. Ordered traffic never uses the second dateline VC on a Z ring of two.
+The interface change removed the blocking between host ports but moved the wait into the router's
+host inputs, which then wait on dateline and adaptive credits downstream. We took this to place the
+loss in the network, which the network bench has since contradicted. Each input buffer is credited
+in 21 slots of one maximum packet each, whatever the packet's length, with one slot reserved per VC
+and two per escape VC, and 8 VCs share a pool of 9 slots. A pool counted in flits is not a
+candidate, because flow control uses per-VC packet credits (see Flow control in the cusk-ICN
+interface specification). The lower injection of the z = 1 layer is not built into the rules,
+because it reverses under small rule changes. Ordered traffic never uses the second dateline VC on a
+Z ring of two.
 
 Third attempt
 ~~~~~~~~~~~~~
@@ -580,7 +605,7 @@ The other doubles the input buffers with the same reservations (42 packet slots,
 copy). A per-link-input report of where the packet credits are (on the wire, held in the input
 buffer, on their way back, idle upstream) and how long a freed credit waits for its next use was
 written for ``+breakdown`` and taken out again, because its first run in
-``torus_432_load_short`` used 24 GB and was stopped by the kernel. It most likely counted from
+``torus_432_load_short`` used 24 GB and was stopped. It most likely counted from
 the probes' values before reset. The double-size buffer was not built. The short credit loop was
 run on seed 12 only (seeds 15 and 16 did not finish), on ``c2c0ccf``:
 
@@ -608,21 +633,19 @@ run on seed 12 only (seeds 15 and 16 did not finish), on ``c2c0ccf``:
      - 45.4 %
      - 3,858
 
-A credit loop shorter by 38 cycles gives at most 1.6 points, about the spread between seeds, and
-the target is 7 points away, so the first candidate is allocation, not the credit loop. One seed
-is weak evidence, and the other seeds and the double-size buffer still had to confirm it. The
-network bench has since shown that the routers and links alone carry more than the target,
-which points away from both.
+A credit loop shorter by 38 cycles gives at most 1.6 points on this seed, about the spread
+between seeds, while the target is 7 points away. The fourth attempt repeated both what-if runs
+at three seeds (see Fourth attempt).
 
 Fourth attempt
 ~~~~~~~~~~~~~~
 
-Every mechanism of the plan was built and measured on ``torus_432_load_short`` at seeds 12, 112
-and 212 against ``b054d32`` at the same seeds (47.6, 47.0 and 47.0 %, mean 47.2 %), with its
-router, allocator, input buffer, top and proof checks passing. None moved the mean by more than
-the spread between seeds, so no RTL of these lands. The baseline at seeds 112 and 212 is 2.1 and
-1.3 points below its figures on ``e6c1a5d``. The registered switch bid is the main router change
-since, and its own effect on the torus was not measured.
+Each change below was built and measured on ``torus_432_load_short`` at seeds 12, 112 and 212
+against ``b054d32`` at the same seeds (47.6, 47.0 and 47.0 %, mean 47.2 %), with its router,
+allocator, input buffer, top and proof checks passing. None moved the mean by more than the spread
+between seeds, and none of them is in the design. The baseline at seeds 112 and 212 is 2.1 and 1.3
+points below its figures on ``e6c1a5d``. The registered switch bid is the main router change since,
+and its own effect on the torus was not measured.
 
 .. list-table::
    :header-rows: 1
@@ -656,7 +679,8 @@ since, and its own effect on the torus was not measured.
      - 47.6 %
      - 46.8 %
      - 47.4 %
-     - AXI read beats 80.3 to 80.7 %, the packets let through wait in the router's host inputs for dateline credits instead
+     - AXI read beats 80.3 to 80.7 %, the packets let through wait in the router's host inputs for
+       dateline credits instead
    * - the same with at most 4 of the 8 packets per host port
      - 46.5 %
      - 45.8 %
@@ -666,7 +690,7 @@ since, and its own effect on the torus was not measured.
 
 The deeper bid passes ``ck_swalloc_bound.prove`` with one ordered and one adaptive VC per input
 (abc pdr, 34 to 41 minutes), so the failure at step 54 of the earlier version was in that
-version's extra rule. The harness ages heads after 3 cycles, so the proof sees the wider bids
+version's extra rule. The harness ages heads after 3 cycles. The proof sees the wider bids
 only briefly. Two what-if runs that change no landed design were made at the same seeds:
 
 .. list-table::
@@ -692,7 +716,7 @@ Only the larger buffer moves the figure (+2.8 points), and it still leaves 5 poi
 target. It needs a bank of 512 rows in ``ck_ibuf``, a per-VC bound of 31 packets in the link
 (whose 4-bit cumulative credit counters and proofs assume 10), and twice the input buffer
 macros. With it the AXI read beats rise from 80 to 87 % of cycles and the host outputs hold a
-flit not taken in 21 % of cycles instead of 17 %, so ejection becomes the next wait.
+flit not taken in 21 % of cycles instead of 17 %. Ejection becomes the next wait.
 
 The table below gives where the packet credits of a link input are (``+breakdown``, mean over
 nodes and over the window of ``torus_432_load_short``, seed 12, ``b054d32``), out of 21 per
@@ -749,35 +773,69 @@ Throughput under link errors
 
 ``torus_432_errors_short`` cannot show the loss under errors. At one error in 100,000 words its
 error window sees 6 to 10 errors, each costing one replay on one link, which is far less than the
-change between two windows without errors. With windows of 6,000 and 8,000 cycles after 2,000
-cycles of warm-up the row reports a gain (8.5 % on this design), because the first window still
-falls in the warm-up. Windows of 8,000 cycles after 4,000 give a gain of 0.6 %, and windows of
-14,000 after 5,000 give a loss of 1.6 %, where the same run with no error injected gives a loss
-of 1.4 %. That run takes 50,000 cycles, about 10 minutes at 82 cycles per second, so the row
-keeps its windows and checks only that errors are replayed without loss, duplication or
-reordering.
+change between two windows without errors. With windows of 6,000 and 8,000 cycles after 2,000 cycles
+of warm-up the row reports a gain (8.5 % on the design of ``d99a2c1``), because the first window
+still falls in the warm-up. Windows of 8,000 cycles after 4,000 give a gain of 0.6 %, and windows of
+14,000 after 5,000 give a loss of 1.6 %, where the same run with no error injected gives a loss of
+1.4 %. That run takes 50,000 cycles, about 10 minutes at 82 cycles per second. The row keeps its
+windows and checks only that errors are replayed without loss, duplication or reordering.
 
-In ``make torus`` on this design the window with errors (85 words with injected errors, 2,322
-words replayed) accepted 47.2 % against 48.1 % in the window before it without errors, a loss of
-2.0 %. On the design before it the same run gave a gain of 1.0 %, so the drift between windows
-is of the same size as the cost of the errors.
+``torus_432_load_errors`` in ``make torus`` compares two 100,000-cycle windows of one run, the
+first without errors and the second with them. The results were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - without errors
+     - with errors
+     - words with injected errors
+     - words replayed
+     - loss
+   * - ``1650040``
+     - 47.3 %
+     - 47.9 %
+     - 89
+     - 2,248
+     - none (1.3 % gain)
+   * - ``b054d32``
+     - 47.6 %
+     - 47.6 %
+     - 88
+     - 2,318
+     - none (0.1 % gain)
+   * - ``d99a2c1``
+     - 48.1 %
+     - 47.2 %
+     - 85
+     - 2,322
+     - 2.0 %
+
+On the design before ``d99a2c1`` the same run gave a gain of 1.0 % (83 words with injected errors,
+2,201 replayed). The drift between windows is of the same size as the cost of the errors.
 
 Hot spot
 ~~~~~~~~
 
-Under a hot spot (``torus_432_hotspot_load``, a quarter of the messages to one node) every
-sender's command port is stalled in 99.8 % of cycles, because a command waits at the head of its
-queue until its connection's window has room, so traffic to the other nodes slows as well (0.216
-flits per cycle per node accepted).
+Under a hot spot (``torus_432_hotspot_load``, a quarter of the messages to one node) every sender's
+command port is stalled in 99.8 % of cycles, because a command waits at the head of its queue until
+its connection's window has room. Traffic to the other nodes slows as well, and the torus accepts
+0.212 flits per cycle per node on ``1650040`` (0.220 on ``b054d32`` and 0.216 on the RTL of
+``2936afe``, see Accepted load per pattern in the test plan).
 
 Power
 -----
 
 Idle power is 14.1 % of loaded power against the 10 % target (``make power`` on ``097d4ee``,
-whose RTL lands: 38.42 mW at load, 5.41 mW idle, 90,306 of 90,312 registers with simulated
-activity). The same figure came from ``b054d32``, before the AXI read port registers. The figures below are from the run on ``78cd2ad``, the RTL before the
-registered switch bid of ``ck_swalloc``, which gave 14.2 % (38.18 mW at load, 5.41 mW idle). The
-same run on ``e6c1a5d`` gave the same figures to within 0.01 mW.
+38.42 mW at load, 5.41 mW idle, 90,306 of 90,312 registers with simulated activity). The standard
+cells alone take 2.19 mW at idle there (5.7 % of load), and without the leakage of the macros
+asleep idle is 2.32 mW (6.0 %). The RTL has changed since in ``ck_csr`` (``1650040``,
+``a9ceaac``, ``c0b47dc``), ``ck_eject`` (``1650040``) and ``ck_inject`` (``87b1f66``,
+``c1897aa``). The same ratio came from ``b054d32``, before the AXI read port registers.
+
+The figures below are from the run on ``78cd2ad``, the RTL before the registered switch bid of
+``ck_swalloc``, which gave 14.2 % (38.18 mW at load, 5.41 mW idle). The same run on ``e6c1a5d``
+gave the same figures to within 0.01 mW.
 
 99.9 % of flops are gated at idle and 89,714 of 89,720 registers carry simulated activity. Idle
 power is nearly all leakage. The 25 fake SRAM macros leak 3.22 mW whatever their state, 8.4 % of
@@ -801,7 +859,7 @@ We note the following about the figures and the model:
   one per slew, and an unbuffered clock gate output with a slew of several ns counted its flops
   at a third of the clock rate or less. The sequential group at load is 16.92 mW, of which
   ``ck_inject`` takes 6.76 mW and the link units 2.37 mW. The ratio fell from 23.5 % to 14.2 %
-  mostly for that reason, so the two figures should not be read as a design change.
+  mostly for that reason. The two figures should not be read as a design change.
 - The output units' clocks now read as gated at idle (100 % of their flops), where the run of
   ``a5e1f08`` found them running at 23.8 %. Each clock gate output takes the rate of the
   simulated gated clock, because OpenSTA's rate from the enable treats the enable's terms as
@@ -827,17 +885,22 @@ and test flow. Every bench is verilated with ``--unroll-count 4``. The torus ben
 process at ``-O0``.
 
 ``.ci/run`` runs on two cores in 62 minutes (3,747 s, 369 passed, 0 failed, on a clean clone of
-``8edb507`` with an empty HOME under ``taskset -c 0,1``, while layout, gate-level and torus runs
-held the other six cores). The work was builds 3,842 s, tests 1,399 s, lint, elab and proofs
-1,534 s and planted faults 705 s of held cores, and coverage 3 s. The same run on ``52d7097``,
-with the same options but without the three reduced-size rows, took 40 minutes (2,415 s) while
-the other cores were loaded more heavily, so the time on a shared machine varies by a half.
-``8edb507`` differs from the design that lands only in the torus bench's credit table and the
-gate-level test's file lists. Before these options a run on ``e17ea2c`` took 131 minutes.
+``8edb507`` with an empty HOME under ``taskset -c 0,1``). The work was builds 3,842 s, tests
+1,399 s, lint, elab and proofs 1,534 s and planted faults 705 s of held cores, and coverage 3 s.
+The same run on ``52d7097``, with the same options but without the three reduced-size rows, took
+40 minutes (2,415 s). Two-core runs of nearly the same work have differed by a half. Since
+``8edb507`` the RTL has changed in 11 files (``ck_link_tx``, ``ck_csr``, ``ck_csr_conn``,
+``ck_csr_count``, ``ck_eject``, ``ck_eject_msg``, the three ``ck_inject`` stages that read
+commands, fetch and stage payload, ``ck_pkg`` and the assertions of ``ck_xbar``), and the suite
+has grown to 385 rows. Before these options a run on ``e17ea2c`` took 131 minutes.
+
+On eight cores a clean clone took 27 minutes (1,607 s, 385 passed, 0 failed) on ``fa40e06``,
+whose RTL is that of this release, and 10 minutes (591 s) on ``fe538fb``. The torus bench runs
+about 610 cycles per second on 3 x 3 x 1 (``torus_331_random``) and 103 on 4 x 4 x 2 (``make
+torus``).
 
 Before these build options, the work of ``.ci/run`` was cut as below on ``e6c1a5d``. Each
-change was measured on the item it targets, in CPU seconds, because the shared machine ran
-several other jobs and its wall-clock times were three to four times the CPU times.
+change was measured in CPU seconds on the item it targets.
 
 .. list-table::
    :header-rows: 1
@@ -848,31 +911,36 @@ several other jobs and its wall-clock times were three to four times the CPU tim
      - measured by
    * - the 9-node torus rows run on the 32-node build, whose nodes beyond the torus of a row get no clock
      - 983 s for the 9-node build
-     - no build, and the 9-node rows take about 40 % more CPU time (140 s against 101 s for three rows)
-     - ``torus_331_random``, ``torus_421_tornado_load`` and ``torus_resets`` on both builds, same output
+     - no build, and the 9-node rows take about 40 % more CPU time (140 s against 101 s for three
+       rows)
+     - ``torus_331_random``, ``torus_421_tornado_load`` and ``torus_resets`` on both builds, same
+       output
    * - loops of more than four turns stay loops in the torus bench's own model (since then in every bench)
      - 68 MB of C++ in that model, its largest file over 1,240 CPU s at ``-O2`` (stopped unfinished)
-     - 44 MB, its largest file 782 CPU s, the whole build 1,705 CPU s with the node block from ccache
+     - 44 MB, its largest file 782 CPU s, the whole build 1,705 CPU s with the node block from
+       ccache
      - the compile of the model with and without the flag
    * - the router, eject and link benches carry the assertions of ``dv/formal``, and the assertion rows share their builds
      - 450, 94 and 87 s for the three assertion builds
-     - no builds, the 31 router and assertion rows took 982 CPU s with the router's verilation, against 1,087 s on two cores before
+     - no builds, the 31 router and assertion rows took 982 CPU s with the router's verilation,
+       against 1,087 s on two cores before
      - ``make test`` of every router, eject and link row, all passed
-   * - M01 to M07, M11, M12, M15 and M16 run an input buffer or allocator unit test instead of a router test, so each rebuilds a unit bench and not the router bench
-     - about 135 s a row (36 minutes for the 16 router rows), and 379 s for M13, which recompiled every router object
+   * - M01 to M07, M11, M12, M15 and M16 run an input buffer or allocator unit test instead of a router test. Each rebuilds a unit bench and not the router bench
+     - about 135 s a row (36 minutes for the 16 router rows), and 379 s for M13, which recompiled
+       every router object
      - 469 CPU s for the eleven rows together
      - ``mutants.py find`` and ``run`` of each row, all killed
 
 The router bench's verilation alone takes 106 CPU seconds, so the five router rows left (M08,
 M09, M10, M13 and M14, which no unit test tried kills) cost most of the planted-fault time.
 
-A faster engine for ``ck_swalloc_bound.prove`` was not shown. On the loaded machine ``abc pdr
--c`` passed in 1,600 CPU seconds, while the engine it has had used 1,566 CPU seconds without
+A faster engine for ``ck_swalloc_bound.prove`` was not shown. ``abc pdr -c`` passed in 1,600
+CPU seconds, while the engine it has had used 1,566 CPU seconds without
 finishing when it was stopped, and ``scorr`` and ``dc2`` ahead of ``pdr`` showed no gain in 45
-minutes, so the engine was left as it is.
+minutes. The engine was left as it is.
 
 The top bench was left as two builds. Its small-tracker variant differs in the configuration of
-every RTL unit, which is two thirds of the top bench's 144 MB of C++, so one build with both
+every RTL unit, which is two thirds of the top bench's 144 MB of C++. One build with both
 configurations would save about a third of a build. Its test process is one 21 MB function that
 gcc compiles in 118 CPU seconds at ``-O0``, and Verilator 5.052 cannot be told to keep the test
 tasks out of it from a configuration file. With the rows added since, a two-core run of
@@ -881,6 +949,22 @@ the limit.
 
 Benches and models
 ------------------
+
+Latency and unit throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``top_latency`` takes 13 cycles from a 1-byte command to its first flit on a torus link and 12
+  for a 256-byte command, with memory at minimum latency (``df3423b``). Before the AXI read port
+  registers the figures were 11 and 10 cycles.
+- ``router_throughput`` and ``_2`` to ``_8`` measure the lowest output over a 20,000-cycle window
+  at 87.8 % to 90.8 % (``b054d32``), against 88.0 % to 91.1 % before the registered switch bid.
+- ``eject_unit_throughput`` writes 5,120 beats in 5,120 cycles with both host outputs loaded
+  (``d773277``), and ``link_unit_full_rate`` runs both directions at full rate without a
+  replay-buffer stall (``a82206e``).
+- Demand that arrives while the link asks for low power withdraws the request and reaches its
+  first flit in 4 cycles in both ``link_lp_late_demand`` and ``link_unit_lp_withdraw``.
+  ``top_link_quiet`` measured the same 271 cycles of longest silence as ``link_idle_keepalive``
+  (see Two-node rows for the link, power and host gaps).
 
 Seed sweep
 ~~~~~~~~~~
@@ -908,10 +992,17 @@ or reordered data, and none hung. The 61 failures, each repeated once, had three
   search does not fail by itself. Every packet was delivered.
 - 9 runs of two-node link rows with errors found no command to check after a recovery or a
   replay, because the check needs an empty command port at that moment. Every message finished
-  with no model error.
+  with no model error. With the AXI read port registers the timing moved, and the four rows kept
+  from those seeds (``top_link_sync_loss_s51_s100001``, ``_s52_s100015``,
+  ``top_link_latency_max_s45_s100047`` and ``top_link_errors_2000_rdv_s43_s100049``) pass.
 
 Seed reproduction needs the CI build: seed 100119 passed in a build with tracing and without
 coverage.
+
+Outside the sweep, ``link_lp_entry_credit`` at seed 100002 showed a link sending its LP_REQ
+although the last payload word, arriving a cycle later, had already refused the entry. The
+partner answered LP_ACK and waited out its 512-cycle timeout. The test was changed in
+``fa40e06`` to request entry while the ACK of the last words is due.
 
 Reset in simulation
 ~~~~~~~~~~~~~~~~~~~
@@ -935,24 +1026,23 @@ parts of one packed variable with ``<=``. With these options that fault broke
 ``csr_first_cycle`` and ``pwr_unit_random``, whose stimulus tasks now build each value in a
 local variable and assign it whole. We found no other such loop in the benches, by reading their
 syntax trees and by searching the generated C++ for a delayed write inside a loop, but no check
-in CI looks for one, so a new bench loop of that form would drive wrong stimulus.
+in CI looks for one. A new bench loop of that form would drive wrong stimulus.
 
 Internal names
 ~~~~~~~~~~~~~~
 
 The cover points, the torus stall probes and ``top_power_gates`` read internal signal and
-instance names, so a renamed signal breaks those testbench builds. The torus benches are not
+instance names. A renamed signal breaks those testbench builds. The torus benches are not
 built with coverage.
 
 Two-node rows for the link, power and host gaps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The two-node rows for the link, power and host gaps ran in the ``.ci/run`` of this design. They
-cover wake errors, partner reset with lost words and packets, ``partner_fresh``, idle entry with
-a credit return outstanding, the longest wake delay, quiet and lightly loaded links, the
-``nack_sent`` interrupt, a clearing write at the edge of an event, 1 MiB messages, connection
-resets with traffic and queued commands, reserved command bits, reset pulses of 1 and 2 cycles
-and receive timeouts at the edge.
+The two-node rows for the link, power and host gaps cover wake errors, partner reset with lost words
+and packets, ``partner_fresh``, idle entry with a credit return outstanding, the longest wake delay,
+quiet and lightly loaded links, the ``nack_sent`` interrupt, a clearing write at the edge of an
+event, 1 MiB messages, connection resets with traffic and queued commands, reserved command bits,
+reset pulses of 1 and 2 cycles and receive timeouts at the edge.
 
 - ``top_link_partner_fresh`` failed because in a bring-up where both ends are fresh each end acted
   on the other's fresh TRAIN words and showed ``partner_fresh`` until the partner's first word after
@@ -961,8 +1051,8 @@ and receive timeouts at the edge.
   row passes.
 - ``top_link_quiet`` and ``top_link_light_load`` measured 271 cycles of longest silence and 1.05
   control words per single-packet message each way on ``c2c0ccf``, before the early credit rule.
-- Two connection-reset rows that were known failures pass since the fixes that followed that
-  run. ``top_sconn_reset_queued`` failed in the design, because the sender threw away the old
+- Two connection-reset rows failed when they were added and pass since their fixes.
+  ``top_sconn_reset_queued`` failed in the design, because the sender threw away the old
   generation's ACKs without counting them as ``drop_pkt``. ``top_rconn_reset_eager`` failed in
   the bench, because the reference model asked for an answer to each closed message, which gets
   none, and the test's reset did not fall where old messages were both complete and still
@@ -984,7 +1074,7 @@ outputs that are always enabled and tails read without gaps, and models the VC a
 a head becomes old after a threshold (3 here, 511 in the design). The specification's derivation of
 the bound gives 31 cycles at this size and 2,221 at full size. A cover task reaches a wait of 13
 cycles, and a bound of 14 was also proved by hand with the same engine on the design before the
-registered switch bid (not rerun), so the derivation is conservative. With the registered bid the
+registered switch bid (not rerun). The derivation is conservative. With the registered bid the
 proof of 31 cycles took 37 minutes. The full-size bound is checked in simulation only, by
 ``a_sva_starvation_bound`` in the router benches (``sva_router_throughput``,
 ``sva_router_latency``).
@@ -1004,7 +1094,15 @@ Planted faults
 --------------
 
 Every row of the planted-fault table (``dv/mutants/mutants.tsv``, deliberate faults applied to
-copies) is killed except M21, which is proved equivalent, so no row is waived.
+copies) is killed except M21, which survives its test and passes on the equivalence proof that
+its waiver column names. No row uses one of the two waivers. M06 also carries its equivalence
+argument in the waiver column, but the row is killed by its unit test.
+
+The two equivalence proofs are SymbiYosys miters of the original and the faulty copy, not eqy.
+M06 changes an output of ``ck_route`` that only ``ck_vcalloc`` reads, and M21 changes a reset
+value that the receiver clears before ``ck_link`` reads it. Neither fault is equivalent in the
+matched logic that eqy compares partition by partition, and each miter is instead proved over
+every run from reset (abc pdr for M06, k-induction for M21).
 
 - M06 (a constant in ``ck_route``) is killed by ``ibuf_unit_seed1``, whose bench checks the
   escape entry bit of every bid, and has no effect at the ports of a router. That is proved with
@@ -1017,3 +1115,8 @@ copies) is killed except M21, which is proved equivalent, so no row is waived.
 - M27 is killed only through the design's own assertion in the eject unit bench that a
   connection reset is applied only on request, because no difference reaches the ports of
   ``ck_icn``.
+
+The table has no M23 or M25. M23 (``ck_inject_fetch``) left in ``665df72``, because its old text
+no longer matched any line after ``217c4be`` renamed the fetch stage's source select, and the
+unit's share was drawn again as M30. M25 (``ck_eject_wr``) left in ``09eea4a``, because its line
+went with the write address wait, and the share was drawn again as M32.

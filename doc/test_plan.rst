@@ -1,11 +1,10 @@
 Test plan
 =========
 
-The block is verified by simulation in Verilator. Each testbench is a SystemVerilog module with
-bus-functional models of the PHY, the AXI4 memory, the APB host and the command and completion
-ports, and the reference model in ``dv/common`` gives every packet's legal paths and VCs, its
-delivery and the completion order. The tests are listed in ``dv/*/tests.list``, one row per test
-with its bench and seed.
+Each testbench is a SystemVerilog module, run in Verilator, with bus-functional models of the PHY,
+the AXI4 memory, the APB host and the command and completion ports, and the reference model in
+``dv/common`` gives every packet's legal paths and VCs, its delivery and the completion order. The
+tests are listed in ``dv/*/tests.list``, one row per test with its bench and seed.
 
 .. list-table::
    :header-rows: 1
@@ -133,43 +132,52 @@ Accepted load per pattern
 The accepted load of a pattern is counted as in the torus throughput measurement of the
 specification, as flits delivered per cycle per node, and is shown beside the uniform random
 saturation rate of the 4 x 4 x 2 torus (1.9375 flits per cycle per node). The 55 % target holds
-for uniform random traffic only, so these figures have no target. We ran the long rows in
-``make torus`` on ``b054d32``, before the AXI read port registers, 17,000 cycles after 3,000 of warm-up.
+for uniform random traffic only, and these figures have no target. We ran the long rows in
+``make torus``, 17,000 cycles after 3,000 of warm-up, on ``b054d32`` and again on ``1650040``.
+The share, drops, cycles and run time are those of ``b054d32``. The rows were not rerun after
+``1650040``, and the RTL has changed since in ``ck_csr`` (``a9ceaac``, ``c0b47dc``) and
+``ck_inject`` (``87b1f66``, ``c1897aa``).
 
 .. list-table::
    :header-rows: 1
 
    * - row
-     - flits per cycle per node
+     - flits per cycle per node, ``1650040``
+     - flits per cycle per node, ``b054d32``
      - share of the uniform saturation rate
      - adaptive drops to escape
      - cycles
      - run time
    * - ``torus_432_tornado_load``
+     - 0.667
      - 0.677
      - 35.0 %
      - 6,056
      - 28,112
      - 1,520 s
    * - ``torus_432_transpose_load``
+     - 0.662 (24 nodes send)
      - 0.659 (24 nodes send)
      - 34.0 %
      - 1,170
      - 26,912
      - 1,252 s
    * - ``torus_432_complement_load``
+     - 0.529
      - 0.532
      - 27.5 %
      - 7,848
      - 28,012
      - 1,372 s
    * - ``torus_432_neighbour_load``
+     - 0.968
      - 0.954
      - 49.2 %
      - 1,845
      - 29,312
      - 1,454 s
    * - ``torus_432_hotspot_load``
+     - 0.212
      - 0.220
      - 11.3 %
      - 2,235
@@ -177,19 +185,19 @@ for uniform random traffic only, so these figures have no target. We ran the lon
      - 504 s
 
 Every row delivered every message once and in order, and every drop to escape found the
-downstream escape buffer empty. Under the hot spot the busiest host outputs carried 0.58 and 0.56
+downstream escape buffer empty. The RTL of ``2936afe``, an earlier design, gave 0.216 flits per
+cycle per node under the hot spot. Under the hot spot the busiest host outputs carried 0.58 and 0.56
 flits per cycle, together about one payload flit per cycle, which is what the node's one AXI write
 channel takes. The command ports of the senders were stalled in 99.8 % of the cycles, because a
 command waits in its queue until its connection's window has room, so the traffic to other nodes
 slowed as well, and the drain after the window took about 46,000 cycles. The run times are
-wall-clock seconds on the shared machine. The first four rows ran at a load average of 21 to 34,
-and the hot spot row was run again alone from the same build once the load had fallen.
+wall-clock seconds.
 
 The short rows ran with ``python3 scripts/run_tests.py --jobs 2 --tests 'torus_'``, together
 with the other torus rows, on the RTL of ``2936afe``, an earlier design, and all 25 passed. They
-passed again in the ``.ci/run`` of ``35d69db``, but the figures below were not taken again. Under back-pressure the
-hosts limit the accepted load of the load rows, so those figures show how far each pattern was
-pushed, not what the network can carry.
+passed again in the ``.ci/run`` of ``35d69db``, but the figures below were not taken again.
+Under back-pressure the hosts limit the accepted load of the load rows. Those figures show how
+far each pattern was pushed, not what the network can carry.
 
 .. list-table::
    :header-rows: 1
@@ -227,9 +235,9 @@ pushed, not what the network can carry.
 
 The load figures are flits per cycle per node over the 6,000-cycle window. Every adaptive row
 dropped packets to escape (from 74 to 2,387 drops per row), each time into an empty escape buffer.
-On the same design we ran two planted faults of ``dv/mutants/mutants.tsv`` against five adaptive rows
-(``torus_222_complement_random_rdv``, ``torus_421_tornado_random_rdv`` and the adaptive load rows of
-tornado, complement and hot spot) with ``python3 scripts/mutants.py find``.
+On the same design we ran two planted faults of ``dv/mutants/mutants.tsv`` against five adaptive
+rows (``torus_222_complement_random_rdv``, ``torus_421_tornado_random_rdv`` and the adaptive load
+rows of tornado, complement and hot spot) with ``python3 scripts/mutants.py find``.
 
 - M05, which inverts the test for a packet going straight on in ``ck_route``, was caught by all
   five rows, because the escape monitor saw packets enter an escape ring with one free credit.
@@ -391,8 +399,10 @@ table arrays, one per reset, after a reset alone and after a reset in mid-traffi
 Results
 -------
 
-We measured with ``.ci/run`` on ``35d69db``, whose ``make coverage MERGE_ONLY=1`` merges the data
-of the test run of every row of ``dv/*/tests.list`` except the torus rows (264 runs).
+We measured with ``.ci/run`` on ``fe538fb``, whose ``make coverage MERGE_ONLY=1`` merges the
+data of the test run of every row of ``dv/*/tests.list`` except the torus rows (268 runs). The
+RTL has changed since in ``ck_csr``, ``ck_eject`` and ``ck_inject`` (``1650040``, ``a9ceaac``,
+``c0b47dc``, ``87b1f66`` and ``c1897aa``), and coverage was not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -402,13 +412,17 @@ of the test run of every row of ``dv/*/tests.list`` except the torus rows (264 r
      - measured
    * - RTL lines
      - 90 %
-     - 98.1 % (2,947 of 3,005)
+     - 98.2 % (2,955 of 3,009)
    * - RTL branches
      - 90 %
-     - 98.0 % (1,037 of 1,058)
+     - 98.0 % (1,039 of 1,060)
    * - cover points hit
      - all
      - 84 of 84
+
+The point ``c_drop_two_or_more`` came with the drop count of ``1650040``, after this run, and the
+table above now has 85 points. On ``35d69db`` (264 runs) the same merge gave 98.1 % of lines
+(2,947 of 3,005) and 98.0 % of branches (1,037 of 1,058).
 
 - ``c_write_decerr`` is hit by ``eject_unit_errors``, which answers one burst with DECERR.
 - An earlier form of one low-power point, LP_REQ sent with a region due, can never be hit,
@@ -424,7 +438,7 @@ CI time
 When coverage was added, on an earlier design, rows built with line coverage took 1.5 times as
 long as the same rows in builds without it (1,945 s against 1,314 s over 84 rows, from 1.7 to
 1.85 times for the top, router, link and interface benches). Build times were within the spread
-of the machine's load. In the two-core ``.ci/run`` of ``8edb507`` the merge and check took 3 s.
-A full ``.ci/run`` with coverage, formal and planted faults took 22 minutes on eight cores on
-``35d69db``, beside a layout run, and 62 minutes on two cores on ``8edb507`` (see the
-implementation and test flow notes).
+between runs. In the two-core ``.ci/run`` of ``8edb507`` the merge and check took 3 s. A full
+``.ci/run`` with coverage, formal and planted faults took 22 minutes on eight cores on
+``35d69db`` and 62 minutes on two cores on ``8edb507`` (see CI time and build options in
+Measurements and investigations).
