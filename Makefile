@@ -34,7 +34,7 @@ test:
 	python3 scripts/run_tests.py $(if $(TESTS),--tests '$(TESTS)')
 
 # COVERAGE
-# The test benches are built with coverage, so MERGE_ONLY=1 checks the data of the last test run.
+# MERGE_ONLY=1 checks the data of the last test run.
 coverage:
 	python3 scripts/run_tests.py --coverage $(if $(TESTS),--tests '$(TESTS)') $(if $(MERGE_ONLY),--merge-only)
 
@@ -56,7 +56,6 @@ mutants-draw:
 	python3 scripts/mutants.py draw
 
 # SYNTHESIS
-# The stock flow synthesizes the full-size design for ASAP7, then OpenSTA times it at the slow corner.
 FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth
 NETLIST := $(BUILD)/synth/results/asap7/$(TOP)/base/1_2_yosys.v
 
@@ -67,9 +66,7 @@ synth:
 	  sta -no_splash -exit syn/report.tcl | tee $(BUILD)/synth/report.txt
 
 # LAYOUT
-# The block is far past the size the flow can lay out here, so each run takes one unit at full
-# size, chosen by UNIT. The units laid out so far are listed in the Layout section of the
-# implementation and test flow notes.
+# One unit at full size or one reduced-size top per run, chosen by UNIT
 UNIT ?= ck_pwr
 PNR_FLOW := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
   UNIT=$(UNIT) NUM_CORES=$(or $(NUM_CORES),2)
@@ -79,13 +76,6 @@ pnr:
 	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_pnr_report run
 
 # GATE-LEVEL SIMULATION
-# gate-test runs one top-level test once per unit netlist, with the netlist in place of the
-# unit's RTL in both nodes, and fails if any unit fails. GATE_UNIT=name runs one unit. The
-# netlist is the layout flow's synthesis result, and a missing one is synthesized first. A unit
-# whose instances differ in a parameter has a stand-in module in dv/gate that takes the netlist
-# where the parameter matches its synthesis and a renamed copy of the RTL elsewhere. Every
-# netlist was synthesized for the default configuration, which dv/top/tb.f uses.
-# gate-reset resets the netlist of the whole block in Icarus from unknown state.
 GATE := $(BUILD)/gate
 GATE_UNITS ?= ck_pwr ck_obuf ck_xbar ck_swalloc ck_ibuf ck_link ck_csr ck_vcalloc ck_eject ck_inject
 GATE_UNIT ?=

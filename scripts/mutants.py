@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults into dv/mutants/mutants.tsv, or run each against its test.
-
-The faults are deliberate test bugs. Each is applied to a copy of the repository under
-build/mutants/, never to the product. A survivor passes only with a waiver; one whose open
-column names the missing test is reported as a known issue.
-"""
+# The faults are deliberate test bugs, applied only to copies under build/mutants/.
 import argparse
 import collections
 import concurrent.futures

@@ -9,12 +9,14 @@ export SDC_FILE       = $(DESIGN_HOME_CK)/syn/constraints.sdc
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
+# Skip the generic ABC pass of yosys's synth, because the flow maps to the library with its own.
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
 # The connection tables and small queues stay in flops on purpose.
 export SYNTH_MEMORY_MAX_BITS = 65536
 # ADDERS
+# Empty, so the platform's full and half adder cells are not mapped and ABC maps the arithmetic.
 export ADDER_MAP_FILE =
 
 # MACROS AND CORNERS
@@ -29,6 +31,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN
+# make synth stops after synthesis, so these are not used. Layouts take theirs from syn/pnr.mk.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.50
 export MACRO_PLACE_HALO = 2 2

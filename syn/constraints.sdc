@@ -23,8 +23,8 @@ set_load 4 [all_outputs]
 # with the unit's own flops, and the block's host-side ports face flops on the chip's tree. A
 # unit laid out alone therefore times every port, inputs and outputs alike, from the clock pin
 # of one of its own flops at each corner, because the ideal edge is early by the unit's clock
-# insertion in both directions. The whole block in make synth has no clock tree and keeps the
-# ideal edge.
+# insertion in both directions. A unit without flops (ck_xbar) has no such pin and keeps the
+# ideal edge, as does the whole block in make synth, which has no clock tree.
 proc first_flop_clock {net_name} {
   set nets [list $net_name]
   for {set level 0} {$level < 3 && [llength $nets] > 0} {incr level} {

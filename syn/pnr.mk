@@ -1,7 +1,7 @@
 export PLATFORM       = asap7
 export DESIGN_HOME_CK := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
-# One unit of ck_icn at its full size, chosen by UNIT.
+# One unit of ck_icn at full size, or a top of syn/pnr_reduced.sv, chosen by UNIT.
 UNIT ?= ck_pwr
 export DESIGN_NAME     = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
@@ -14,10 +14,12 @@ export SDC_FILE        = $(DESIGN_HOME_CK)/syn/constraints.sdc
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
+# Skip the generic ABC pass of yosys's synth, because the flow maps to the library with its own.
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 2000
 export SYNTH_MEMORY_MAX_BITS = 65536
+# Empty, so the platform's full and half adder cells are not mapped and ABC maps the arithmetic.
 export ADDER_MAP_FILE =
 
 # MACROS AND CORNERS
