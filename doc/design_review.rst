@@ -3,6 +3,13 @@ Design review
 
 Each row is a fault shown by a concrete case in the architecture plan, in its later revisions
 (rendezvous, carriers, low power, receive connection reset and torus throughput) or in the benches.
+Four later changes were reviewed the same way: the registered switch bid, the two-stage register
+read, the AXI read port registers and the count of up to three dropped packets a cycle. Their
+cases (zero-load latency, back-to-back packets of one input, the last credit of an output VC, the
+starvation bound with stale picks, the credit loop, APB transfers back to back and through reset,
+interrupt clear after a read, the command latency budget, a memory stall and a read error inside a
+burst, three drops in one cycle and counter wrap) showed no fault in the design. They gave the last
+two rows, both in the specification's text.
 Every fix below is part of the design. The last column names the tests or runs that cover the case
 and pass, or says that none passes and why. Tests are those of the test lists, and ``make model``
 and ``make synth`` run outside CI.
@@ -207,3 +214,19 @@ and ``make synth`` run outside CI.
      - Only credit changes leave early. ACK-only changes keep the 14-cycle deadline.
      - ``link_light_load``: 1.98 control words per 9-flit packet with early credits, the same
        1.98 with the bench run on the design without them.
+   * - After the switch bid was registered, the interface specification still said that a VC
+       granted in cycle ``t`` bids again from ``t + 2`` and that a credit returned in ``t`` is used
+       from ``t + 2``, while its new rule makes a request at a busy input bid a cycle after it
+       appears. A packet behind a granted one could be expected at either cycle.
+     - minor
+     - Router arbitration now names VC requests and input bids apart. A request comes from
+       ``t + 2`` and bids from ``t + 3``, or at ``t + 2`` under the lone-head rule.
+     - No test checks these cycles. ``alloc_back_to_back`` checks only that packets of one VC
+       follow each other without a gap.
+   * - The starvation bound said a pick whose request no longer stands makes the arbiter move past
+       it as if granted. Read literally, an old head whose pick goes stale at every opening is
+       skipped for ever.
+     - minor
+     - The text now says a stale pick moves the round-robin pointers only in a cycle in which it
+       wins its output.
+     - ``alloc_starvation``, ``router_starvation`` and the proof ``ck_swalloc_bound.prove``.
