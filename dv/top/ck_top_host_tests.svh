@@ -659,55 +659,43 @@
   endtask
 
   // NODE RESET IN MID-TRAFFIC
-  // Node victim, or both nodes, reset while messages flow both ways and AXI bursts are open.
-  // Accesses offered in reset must complete right after the release, and the survivor resets
-  // its connections to the victim once its old messages have ended.
+  // Node victim, or both nodes, reset while messages flow both ways and AXI bursts are open,
+  // on a packet in flight between the nodes (see reset_in_flight). Accesses offered in reset
+  // must complete right after the release, and the survivor resets its connections to the
+  // victim once its old messages have ended.
   task automatic test_reset_in_traffic(input int victim, input bit both);
     logic [GEN_W-1:0]     next_generation;
     logic [NUM_NODES-1:0] reset_nodes;
     int                   survivor;
     next_generation = generation + 1'b1;
     survivor = 1 - victim;
+    reset_nodes = both ? '1 : NUM_NODES'(1) << victim;
     fork
       traffic(0, 100000, 0);
       traffic(1, 100000, 0);
       begin
-        repeat (3000 + $urandom_range(500, 0)) @(posedge clk);
+        bit done;
+        warm_up_headers(250 + $urandom_range(500, 0));
         if (!both) begin
           sending_to[survivor][victim] = 0;
           while (commands_waiting(survivor) != 0) @(posedge clk);
-          repeat (5) @(posedge clk);
         end
 
-        // Bursts stay open in the memories at the reset
-        for (int n = 0; n < NUM_NODES; n++) begin
-          if (n == 0) u_node0.u_mem.hold_write_responses(40);
-          else u_node1.u_mem.hold_write_responses(40);
-        end
+        // Bursts stay open in the memories up to the reset
+        keep_bursts_open(1);
         repeat (20) @(posedge clk);
-        $display("[%0d] reset with %0d and %0d AXI bursts open", cycle,
-                 u_node0.u_mem.read_queue.size() + u_node0.u_mem.aw_queue.size() +
-                 u_node0.u_mem.b_queue.size(),
-                 u_node1.u_mem.read_queue.size() + u_node1.u_mem.aw_queue.size() +
-                 u_node1.u_mem.b_queue.size());
-        // One assignment of the whole vector, because two indexed nonblocking assignments in
-        // one time step can lose the first in this simulator.
-        reset_nodes = both ? '1 : NUM_NODES'(1) << victim;
-        model.reset_window = 1;
-        node_rst_n <= node_rst_n & ~reset_nodes;
-        for (int n = 0; n < NUM_NODES; n++) begin
-          if (!reset_nodes[n]) continue;
-          pushing[n] = 0;
-          model.node_reset(n);
-          if (n == 0) u_node0.u_cmd.flush();
-          else u_node1.u_cmd.flush();
+        reset_in_flight(reset_nodes, 1, done);
+        if (!done) begin
+          pushing[0] = 0;
+          pushing[1] = 0;
+          finish_test();
         end
         repeat (3) @(posedge clk);
-        for (int n = 0; n < NUM_NODES; n++) if (both || n == victim) offer_in_reset(n);
+        for (int n = 0; n < NUM_NODES; n++) if (reset_nodes[n]) offer_first_cycle(n);
         repeat (30) @(posedge clk);
         node_rst_n <= node_rst_n | reset_nodes;
         repeat (200) @(posedge clk);
-        for (int n = 0; n < NUM_NODES; n++) if (both || n == victim) check_first_command(n);
+        for (int n = 0; n < NUM_NODES; n++) if (reset_nodes[n]) check_first_command(n);
 
         if (both) begin
           fork
@@ -844,11 +832,20 @@
   endtask
 
   // RECEIVE TIMEOUT
-  // The sender resets connection 2 as soon as the RTS of a rendezvous has left, so it drops the
-  // CTS and sends no DATA. The receiver's entry then times out with no ACK.
+  // The sender resets connection 2 once the RTS of a rendezvous has left it on its link, so it
+  // drops the CTS and sends no DATA. The receiver's entry then times out with no ACK. The RTS is
+  // watched on node 0's link output and the CTS on node 1's. The reset write must start after
+  // the RTS has left and take effect before the CTS leaves node 1, so that no answer is inside
+  // node 0 at the reset (Completions). The row fails where either was not so.
+  localparam int unsigned RTS_LIMIT = 2000;  // cycles from the command to the RTS on the link
+  localparam int unsigned RTS_RESET_DELAY = 10;  // most cycles between the RTS and the reset write
+
   task automatic test_rx_timeout();
     ck_ref_msg       m;
     longint unsigned start;
+    longint unsigned write_start;
+    longint unsigned write_end;
+    longint unsigned cts_cycle;
     int              conn;
     conn = 2;
     for (int n = 0; n < NUM_NODES; n++) program_conn(n, conn, generation);
@@ -862,10 +859,41 @@
     m = send(0, conn, 1024);
     m.free = 1;
     start = cycle;
-    while (m.first_header_cycle == 0 && cycle - start < 2000) @(posedge clk);
-    apb_write(0, REG_SCONN_RESET, 32'(conn));
-    model.reset_sconn(0, conn);
-    $display("[%0d] RTS left in cycle %0d, SCONN_RESET written", cycle, m.first_header_cycle);
+    write_start = 0;
+    write_end = 0;
+    cts_cycle = 0;
+    // Monitors take the link words at an edge, so their cycle numbers are those seen at that
+    // edge, and one less than those seen at the next falling edge.
+    fork
+      begin
+        while (m.hops[m.rts_slot()] == 0 && cycle - start < RTS_LIMIT) @(negedge clk);
+        if (m.hops[m.rts_slot()] == 0 || m.last_node[m.rts_slot()] != 0) begin
+          fail($sformatf("%s: no RTS left node 0 on its link within %0d cycles", m.name(),
+                         RTS_LIMIT));
+        end else begin
+          repeat (1 + $urandom_range(RTS_RESET_DELAY, 0)) @(posedge clk);
+          write_start = cycle;
+          apb_write(0, REG_SCONN_RESET, 32'(conn));
+          write_end = cycle;
+          model.reset_sconn(0, conn);
+        end
+      end
+      begin
+        while (m.hops[m.cts_slot()] == 0 && cycle - start < RTS_LIMIT + 500) @(negedge clk);
+        if (m.hops[m.cts_slot()] != 0) cts_cycle = cycle - 1;
+      end
+    join
+    if (write_start == 0) finish_test();
+    $display("[%0d] RTS on node 0 link %0d in cycle %0d, SCONN_RESET setup after edge %0d and applied at edge %0d, CTS on node 1 link in cycle %0d",
+             cycle, m.last_port[m.rts_slot()], m.first_header_cycle, write_start, write_end,
+             cts_cycle);
+    if (write_start <= m.first_header_cycle)
+      fail($sformatf("SCONN_RESET written in cycle %0d, before the RTS left in cycle %0d",
+                     write_start, m.first_header_cycle));
+    if (cts_cycle == 0) fail($sformatf("%s: no CTS left node 1", m.name()));
+    else if (cts_cycle <= write_end)
+      fail($sformatf("%s: CTS left node 1 in cycle %0d, before the SCONN_RESET write ended in cycle %0d",
+                     m.name(), cts_cycle, write_end));
 
     wait_send_completion(m, 2000);
     if (m.send_done && m.send_status != ST_TIMEOUT)

@@ -808,6 +808,201 @@ module ck_top_tb;
     else $display("[%0d] node %0d has completed every message to node %0d", cycle, src, dst);
   endtask
 
+  // RESET IN FLIGHT
+  // The node resets in mid-traffic are placed on the traffic seen on the links between the nodes.
+  // After a warm-up counted in headers, the reset comes in the cycle after a header with payload
+  // has crossed, while payload words of its packet are still to come and its message is
+  // unfinished in the model. Which qualifying header, and how far into its payload, are drawn
+  // from the seed. A row whose reset hit no open packet, or no unfinished command of a reset
+  // node, fails.
+  localparam int unsigned IN_FLIGHT_LIMIT = 20000;  // cycles to find a header to reset on
+  localparam logic [31:0] RING_RESET = 32'h0001_0101;  // programmed 32'h0001_0102 by program_node
+
+  // Headers seen on the links between the nodes, both ways, over the whole run
+  function automatic longint unsigned link_headers();
+    longint unsigned total;
+    total = 0;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) total += monitors[n][l].headers;
+    end
+    return total;
+  endfunction
+
+  task automatic warm_up_headers(input longint unsigned count);
+    longint unsigned start;
+    longint unsigned target;
+    start  = cycle;
+    target = link_headers() + count;
+    while (link_headers() < target && cycle - start < IN_FLIGHT_LIMIT) @(posedge clk);
+    $display("[%0d] warm-up of %0d headers on the links took %0d cycles", cycle,
+             link_headers() + count - target, cycle - start);
+  endtask
+
+  // Commands accepted from or towards the nodes and not finished in the model
+  function automatic int unsigned unfinished_of(input logic [NUM_NODES-1:0] nodes);
+    int unsigned count;
+    count = 0;
+    foreach (model.messages[k]) begin
+      ck_ref_msg m;
+      m = model.messages[k];
+      if (m.bad || !m.accepted || model.finished(m)) continue;
+      if (nodes[m.src] || nodes[m.dst]) count++;
+    end
+    return count;
+  endfunction
+
+  // The link monitor of node n link l is inside a packet of an unfinished message, with at
+  // least words payload words still to come.
+  function automatic bit open_packet(input int n, input int l, input int unsigned words);
+    ck_ref_link_mon mon;
+    mon = monitors[n][l];
+    return mon.in_packet && mon.remaining >= int'(words) && mon.msg != null && mon.msg.accepted &&
+        !model.finished(mon.msg);
+  endfunction
+
+  // While hold is set, write responses stay held in both memories for the next 40 cycles, so
+  // bursts are open at the reset.
+  function automatic void keep_bursts_open(input bit hold);
+    if (!hold) return;
+    u_node0.u_mem.hold_write_responses(40);
+    u_node1.u_mem.hold_write_responses(40);
+  endfunction
+
+  function automatic int unsigned bursts_open(input int n);
+    if (n == 0)
+      return u_node0.u_mem.read_queue.size() + u_node0.u_mem.aw_queue.size() +
+          u_node0.u_mem.b_queue.size();
+    return u_node1.u_mem.read_queue.size() + u_node1.u_mem.aw_queue.size() +
+        u_node1.u_mem.b_queue.size();
+  endfunction
+
+  // Resets the nodes of victims on a packet in flight, as described above, and stops their
+  // traffic. Returns 0, after a failure, when no packet to reset on was found.
+  task automatic reset_in_flight(input logic [NUM_NODES-1:0] victims, input bit hold_bursts,
+                                 output bit done);
+    longint unsigned seen[NUM_NODES][2];
+    longint unsigned start;
+    longint unsigned chosen_header;
+    int unsigned     skip;
+    int unsigned     extra;
+    int unsigned     open_commands;
+    int unsigned     open_bursts;
+    int              cn;
+    int              cl;
+    bit              found;
+    ck_ref_msg       hit;
+    skip  = $urandom_range(3, 0);
+    found = 0;
+    cn    = 0;
+    cl    = 0;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) seen[n][l] = monitors[n][l].headers;
+    end
+    // Sampled between edges, after the monitors have taken the words of the last edge
+    start = cycle;
+    while (!found && cycle - start < IN_FLIGHT_LIMIT) begin
+      @(negedge clk);
+      keep_bursts_open(hold_bursts);
+      for (int n = 0; n < NUM_NODES && !found; n++) begin
+        for (int l = 0; l < 2 && !found; l++) begin
+          if (monitors[n][l].headers == seen[n][l]) continue;
+          seen[n][l] = monitors[n][l].headers;
+          if (!open_packet(n, l, 2)) continue;
+          if (skip != 0) begin
+            skip--;
+            continue;
+          end
+          found = 1;
+          cn = n;
+          cl = l;
+        end
+      end
+    end
+    if (!found) begin
+      fail($sformatf("no header with payload of an unfinished message crossed between the nodes in %0d cycles",
+                     IN_FLIGHT_LIMIT));
+      done = 0;
+      return;
+    end
+    chosen_header = monitors[cn][cl].headers;
+    hit = monitors[cn][cl].msg;
+    // Some payload words pass first, and at least two are still to come before the reset edge
+    extra = $urandom_range(monitors[cn][cl].remaining - 2, 0);
+    while (extra != 0 && open_packet(cn, cl, 3) && monitors[cn][cl].headers == chosen_header) begin
+      int unsigned words_left;
+      words_left = monitors[cn][cl].remaining;
+      @(negedge clk);
+      keep_bursts_open(hold_bursts);
+      if (monitors[cn][cl].remaining != words_left) extra--;
+    end
+    if (monitors[cn][cl].headers != chosen_header || !open_packet(cn, cl, 2))
+      fail($sformatf("node %0d link %0d packet of %s closed before the reset", cn, cl, hit.name()));
+    open_commands = unfinished_of(victims);
+    open_bursts = 0;
+    for (int n = 0; n < NUM_NODES; n++) if (victims[n]) open_bursts += bursts_open(n);
+
+    // The reset edge. The monitors and the PHY models still take the word of this edge.
+    @(posedge clk);
+    model.reset_window = 1;
+    // One assignment of the whole vector, because two indexed nonblocking assignments in one
+    // time step can lose the first in this simulator.
+    node_rst_n <= node_rst_n & ~victims;
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (!victims[n]) continue;
+      pushing[n] = 0;
+      model.node_reset(n);
+      if (n == 0) u_node0.u_cmd.flush();
+      else u_node1.u_cmd.flush();
+    end
+    @(negedge clk);
+    $display("[%0d] reset of nodes %b on node %0d link %0d, packet of %s (%0d payload words left), %0d commands of the reset nodes unfinished, %0d AXI bursts open there",
+             cycle, victims, cn, cl, hit.name(), monitors[cn][cl].remaining, open_commands,
+             open_bursts);
+    if (monitors[cn][cl].headers != chosen_header || !monitors[cn][cl].in_packet ||
+        monitors[cn][cl].remaining == 0)
+      fail($sformatf("the reset of nodes %b hit no open packet on node %0d link %0d", victims, cn,
+                     cl));
+    if (open_commands == 0) fail($sformatf("no command of nodes %b unfinished at their reset", victims));
+    if (hold_bursts && open_bursts == 0)
+      fail($sformatf("no AXI burst open at nodes %b at their reset", victims));
+    done = 1;
+  endtask
+
+  // Accesses offered on node n in its reset and taken in the first cycle after the internal
+  // release: a command and a register read. Every connection is disabled then, so the command
+  // that the port showed through the reset, or else the offered one, is refused, and the model
+  // checks its BAD_CMD completion. The read returns the reset value of RING, which was
+  // programmed otherwise before the reset. The caller checks the command with
+  // check_first_command.
+  task automatic offer_first_cycle(input int n);
+    // With the completion port always ready, a refused command completes at once (Errors)
+    if (!backpressure) model.bad_cmd_bound = 20;
+    if (commands_waiting(n) != 0) begin
+      ck_ref_msg       held;
+      logic [TAG_W-1:0] tag;
+      tag  = n == 0 ? u_node0.u_cmd.waiting[0].desc.tag : u_node1.u_cmd.waiting[0].desc.tag;
+      held = model.by_tag[int'(tag)|(n<<16)];
+      // Queued before the reset, so the model freed it, but it is taken after the release
+      held.free = 0;
+      held.bad  = 1;
+      $display("[%0d] node %0d shows %s through its reset, which must be refused", cycle, n,
+               held.name());
+    end
+    refused_in_reset(n);
+    fork
+      begin
+        logic [31:0] ring;
+        apb_read(n, REG_RING, ring);
+        if (ring !== RING_RESET)
+          fail($sformatf("node %0d first read of RING after reset gives %h, reset value %h", n,
+                         ring, RING_RESET));
+        if (cycle - release_cycle[n] > RELEASE_LIMIT)
+          fail($sformatf("node %0d register read held %0d cycles after reset release", n,
+                         cycle - release_cycle[n]));
+      end
+    join_none
+  endtask
+
   // Node 1 is reset in mid-traffic while node 0 keeps its loopback traffic going. Connections
   // to node 1 are then reset at node 0 with a new generation, and traffic runs again.
   task automatic test_node_reset();
@@ -817,21 +1012,22 @@ module ck_top_tb;
       traffic(0, 100000, 0);
       traffic(1, 100000, 0);
       begin
-        repeat (4000 + $urandom_range(500, 0)) @(posedge clk);
+        bit done;
+        warm_up_headers(300 + $urandom_range(500, 0));
 
-        // Quiesce the command port of node 0 towards node 1, then reset node 1
+        // Quiesce the command port of node 0 towards node 1, then reset node 1 on a packet
         sending_to[0][1] = 0;
         while (commands_waiting(0) != 0) @(posedge clk);
-        repeat (5) @(posedge clk);
-        model.reset_window = 1;
-        node_rst_n[1] <= 1'b0;
-        pushing[1] = 0;
-        model.node_reset(1);
-        u_node1.u_cmd.flush();
+        reset_in_flight(NUM_NODES'(2'b10), 0, done);
+        if (!done) begin
+          pushing[0] = 0;
+          pushing[1] = 0;
+          finish_test();
+        end
         repeat (3) @(posedge clk);
-        offer_in_reset(1);
+        offer_first_cycle(1);
         repeat (30) @(posedge clk);
-        node_rst_n[1] <= 1'b1;
+        node_rst_n <= node_rst_n | NUM_NODES'(2'b10);
         repeat (200) @(posedge clk);
         check_first_command(1);
 
