@@ -373,6 +373,24 @@ instance of the unit hits it, in any bench.
      - ``ck_eject``
      - 1
      - ``eject_unit_drop_load``
+   * - a header taken from a host output in the first cycle after reset
+       (``c_header_first_cycle``)
+     - ``ck_eject``
+     - 1
+     - ``eject_unit_first_cycle``, ``eject_unit_first_cycle_traffic``
+   * - a request header of a connection taken at the edge that samples RCONN_RESET of that
+       connection, as a header taken in the first cycle after the register write is
+       (``c_header_at_rconn_reset``)
+     - ``ck_eject``
+     - 1
+     - ``top_rconn_first_cycle``
+   * - a command on a connection taken at the edge that samples SCONN_RESET of that connection,
+       as a command shown in the first cycle after the register write is, and one taken in the
+       cycle after that edge (``c_cmd_at_sconn_reset``, ``c_cmd_after_sconn_reset``)
+     - ``ck_inject``
+     - 2
+     - ``inject_unit_sconn_first_cycle``, ``inject_unit_rdv_sconn_first_cycle`` and
+       ``inject_unit_gated_sconn_first_cycle`` (both), ``top_sconn_first_cycle`` (at the edge)
    * - OKAY, SLVERR and DECERR on AXI reads (``c_read_okay``, ``c_read_slverr``,
        ``c_read_decerr``)
      - ``ck_inject``

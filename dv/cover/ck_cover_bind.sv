@@ -47,17 +47,25 @@ bind ck_inject ck_cover_inject u_cover_inject (
     .inj_valid    (inj_valid),
     .inj_flit     (inj_flit),
     .sconn_reset  (sconn_reset),
+    .sconn_reset_idx(sconn_reset_idx),
+    .cmd_req      (cmd_req),
+    .cmd_rsp      (cmd_rsp),
     .rx_resp_valid(rx_resp_valid),
     .rx_resp      (rx_resp),
     .resp_drop    (resp_drop)
 );
 
 bind ck_eject ck_cover_eject u_cover_eject (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .axi_req(axi_req),
-    .axi_rsp(axi_rsp),
-    .evt    (evt)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .axi_req (axi_req),
+    .axi_rsp (axi_rsp),
+    .evt     (evt),
+    .ej_valid(ej_valid),
+    .ej_ready(ej_ready),
+    .ej_flit (ej_flit),
+    .rconn_reset(rconn_reset),
+    .rconn_reset_idx(rconn_reset_idx)
 );
 
 bind ck_eject_trk ck_cover_tracker #(

@@ -8,6 +8,9 @@ module ck_cover_inject
     input logic        [NUM_HOSTS-1:0]    inj_valid,
     input ck_flit_t    [NUM_HOSTS-1:0]    inj_flit,
     input logic                           sconn_reset,
+    input logic        [CONN_W-1:0]       sconn_reset_idx,
+    input ck_cmd_req_t                    cmd_req,
+    input ck_cmd_rsp_t                    cmd_rsp,
     input logic                           rx_resp_valid,
     input ck_resp_t                       rx_resp,
     input logic                           resp_drop
@@ -46,5 +49,25 @@ module ck_cover_inject
   c_conn_reset_data_open: cover property (@(posedge clk) disable iff (!rst_n)
       sconn_reset && data_open != '0);
   c_answer_dropped: cover property (@(posedge clk) disable iff (!rst_n) resp_drop);
+
+  // A command on a connection taken at the edge that samples SCONN_RESET of that connection, as
+  // in the first cycle after the register write, or in the cycle after
+  logic              sconn_reset_q;
+  logic [CONN_W-1:0] sconn_reset_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sconn_reset_q     <= 1'b0;
+      sconn_reset_idx_q <= '0;
+    end else begin
+      sconn_reset_q     <= sconn_reset;
+      sconn_reset_idx_q <= sconn_reset_idx;
+    end
+  end
+
+  c_cmd_at_sconn_reset: cover property (@(posedge clk) disable iff (!rst_n)
+      sconn_reset && cmd_req.valid && cmd_rsp.ready && cmd_req.desc.conn == sconn_reset_idx);
+  c_cmd_after_sconn_reset: cover property (@(posedge clk) disable iff (!rst_n)
+      sconn_reset_q && cmd_req.valid && cmd_rsp.ready && cmd_req.desc.conn == sconn_reset_idx_q);
 
 endmodule

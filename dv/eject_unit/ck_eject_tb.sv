@@ -202,7 +202,9 @@ module ck_eject_tb;
   for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_drive
     always @(posedge clk) begin
       if (!rst_n) begin
-        // offer the first request header from the reset on, taking its credit once
+        // offer the first header from the reset on, a request or else a response, taking its
+        // credit once; with nothing to offer the output shows nothing, so no flit from before a
+        // reset is left on it
         if (offer_in_reset && !drive_inside[host] && port_queue[host].size() > 0
             && credits_left[host][port_queue[host][0].vc] > 0) begin
           drive_rsp[host]    = 1'b0;
@@ -210,7 +212,14 @@ module ck_eject_tb;
           credits_left[host][port_queue[host][0].vc]--;
           ej_flit[host]  <= port_queue[host][0];
           ej_valid[host] <= 1'b1;
-        end else if (!offer_in_reset) begin
+        end else if (offer_in_reset && !drive_inside[host] && rsp_queue[host].size() > 0
+                     && credits_left[host][rsp_queue[host][0].vc] > 0) begin
+          drive_rsp[host]    = 1'b1;
+          drive_inside[host] = 1'b1;
+          credits_left[host][rsp_queue[host][0].vc]--;
+          ej_flit[host]  <= rsp_queue[host][0];
+          ej_valid[host] <= 1'b1;
+        end else if (!offer_in_reset || !drive_inside[host]) begin
           ej_valid[host] <= 1'b0;
           ej_flit[host]  <= '0;
         end
@@ -1337,37 +1346,239 @@ module ck_eject_tb;
     wait_done();
   endtask
 
-  // Block resets, each followed by a two-packet message on one connection whose header is
-  // offered from the reset on, so it is taken in the first cycle out of reset. The connection
-  // reset index points at the same connection throughout, without a reset request.
-  int late_take = 0;
+  // FIRST CYCLE AFTER A BLOCK RESET
+  // The unit takes rst_n as it comes, so the first cycle after a reset is the one that ends at
+  // the first rising edge with rst_n high. The specification holds off only the command port and
+  // APB in that cycle, and clocks the interface units in it (Clock and reset, Clock enables), so
+  // a header offered at a host output then may be taken in that cycle or later, and what becomes
+  // of it is the model's to check. The monitor below checks, at that edge, that every header
+  // the test named for the reset is on its output, and counts what was taken there.
+  bit first_watch = 1'b0;  // count the releases from here on
+  bit rst_seen = 1'b0;  // rst_n at the rising edge before
+  bit first_named[NUM_HOSTS];
+  ck_flit_t first_flit[NUM_HOSTS];
+  int first_releases = 0;  // releases while watching
+  int first_offered = 0;  // releases with every named header on its output in the first cycle
+  int first_req = 0;  // request headers named, and taken in the first cycle
+  int first_req_taken = 0;
+  int first_rsp = 0;  // response headers named, and taken in the first cycle
+  int first_rsp_taken = 0;
+  int first_alone = 0;  // releases with one header, and taken in the first cycle
+  int first_alone_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !rst_seen && first_watch) begin
+      int named;
+      int taken;
+      bit offered;
+      first_releases++;
+      named   = 0;
+      taken   = 0;
+      offered = 1'b1;
+      for (int host = 0; host < NUM_HOSTS; host++) begin
+        if (!first_named[host]) continue;
+        named++;
+        if (first_flit[host].vc == ck_vc(CLASS_RSP, KIND_D0)) first_rsp++;
+        else first_req++;
+        if (ej_valid[host] !== 1'b1 || ej_flit[host] !== first_flit[host]) begin
+          offered = 1'b0;
+          fail($sformatf("reset %0d: the header named for output %0d is not offered in the first cycle after it",
+                         first_releases, host));
+        end else if (ej_ready[host] === 1'b1) begin
+          taken++;
+          if (first_flit[host].vc == ck_vc(CLASS_RSP, KIND_D0)) first_rsp_taken++;
+          else first_req_taken++;
+        end
+      end
+      if (named == 0) begin
+        offered = 1'b0;
+        fail($sformatf("reset %0d: no header named for the first cycle after it", first_releases));
+      end
+      if (offered) first_offered++;
+      if (named == 1) begin
+        first_alone++;
+        first_alone_taken += taken;
+      end
+      first_named = '{default: 1'b0};
+    end
+    rst_seen = rst_n;
+  end
+
+  // Flits of an eager message of total bytes: a header and up to eight payload flits per packet.
+  function automatic int message_flits(int total);
+    int flits;
+    flits = 0;
+    for (int offset = 0; offset < total; offset += 256) begin
+      flits += 1 + ((total - offset > 256 ? 256 : total - offset) + 31) / 32;
+    end
+    return flits;
+  endfunction
+
+  // Names the header at the front of an output's request or response queue for the first cycle
+  // after the reset under way. The queue must have held nothing before it.
+  task automatic name_first(int host, bit response, int flits);
+    int size;
+    size = response ? rsp_queue[host].size() : port_queue[host].size();
+    if (size != flits) fail($sformatf("output %0d holds more than the first message", host));
+    first_named[host] = 1'b1;
+    first_flit[host]  = response ? rsp_queue[host][0] : port_queue[host][0];
+  endtask
+
+  // A block reset in mid-traffic loses every packet inside the node. The router and the memory
+  // are reset with the unit, so the outputs start again empty with all their credits, writes in
+  // flight are gone, and every message without its receive completion is forgotten with the
+  // bytes it wrote. Events counted up to the reset stand as they were seen.
+  task automatic forget_in_flight();
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      port_queue[host].delete();
+      rsp_queue[host].delete();
+      exp_rx[host].delete();
+      drive_inside[host] = 1'b0;
+      drive_rsp[host] = 1'b0;
+      for (int vc = 0; vc < NUM_VCS; vc++) begin
+        credits_left[host][vc] = CFG.eject_credits;
+        packets_sent[host][vc] = credits_back[host][vc];
+      end
+    end
+    for (int conn = 0; conn < NCONN; conn++) begin
+      for (int k = 0; k < exp_cpl[conn].size(); k++) begin
+        // numbering restarts at every reset, so the newest entry of its number is the open one
+        for (int index = placed.size() - 1; index >= 0; index--) begin
+          if (placed[index].conn == conn && placed[index].seq == exp_cpl[conn][k].seq) begin
+            for (int b = 0; b < placed[index].total; b++) begin
+              if (memory.exists(placed[index].base + b)) memory.delete(placed[index].base + b);
+            end
+            placed.delete(index);
+            break;
+          end
+        end
+      end
+      exp_cpl[conn].delete();
+      next_seq[conn] = 0;
+    end
+    exp_resp.delete();
+    exp_scpl.delete();
+    scpl_queue.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    b_due.delete();
+    b_resp.delete();
+    w_beat = 0;
+    last_ack.delete();
+    ack_restart.delete();
+    rdv_pending.delete();
+    cts_tracker.delete();
+    cts_open.delete();
+    data_sent.delete();
+    sent_packets   = seen_ejected;
+    exp_drop       = seen_drop;
+    exp_nack       = seen_nack;
+    exp_gap        = seen_gap;
+    exp_write_err  = seen_write_err;
+    exp_timeout    = seen_timeout;
+    exp_rts        = seen_rts;
+    exp_data_drop  = seen_data_drop;
+  endtask
+
+  // Messages of several connections, each on the output its number gives, and a wait until part
+  // of them has been taken and the traffic is in flight: packets still to deliver, a receive
+  // completion due and a write outstanding.
+  task automatic first_cycle_traffic(int conn, output bit in_flight);
+    int count;
+    int flits;
+    int target;
+    int waited;
+    count = 2 + urand(4);
+    flits = 0;
+    for (int k = 0; k < count; k++) begin
+      int c;
+      int total;
+      c = (conn + 3 * k) % NCONN;
+      total = 256 + urand(1800);
+      send_ok(c % 2, c, next_seq[c]++, total, 32'h1000 + 32'(k));
+      flits += message_flits(total);
+    end
+    // from one packet to half the flits taken
+    target = 10 + urand(flits / 2 > 10 ? flits / 2 - 9 : 1);
+    waited = 0;
+    do begin
+      in_flight = flits - queued_flits() >= target && queued_flits() != 0 && !all_done()
+          && (aw_queue.size() != 0 || b_due.size() != 0 || axi_req.aw_valid || axi_req.w_valid);
+      if (!in_flight) @(posedge clk);
+      waited++;
+    end while (!in_flight && waited < 5000);
+  endtask
+
+  // Block resets, one per connection, each followed by a message of 1,000 bytes on that
+  // connection whose header is offered from the reset on. Every fourth reset also offers the
+  // first header of a message of the next connection on the other output, and every fourth a
+  // response there. The connection reset index points at the connection throughout, without a
+  // reset request. The reset lasts one to four rising edges. With mid_traffic each reset falls
+  // while messages of several connections are in flight, and the message after it waits until
+  // the last one has drained.
+  bit mid_traffic = 1'b0;
 
   task automatic test_first_cycle();
+    int resets_made;
+    int in_traffic;
     valid_pct = 100;
     offer_in_reset = 1'b1;
+    first_watch = 1'b1;
+    resets_made = 0;
+    in_traffic = 0;
     for (int conn = 0; conn < NCONN; conn++) begin
+      int host;
+      int other;
+      bit in_flight;
+      host  = conn % 2;
+      other = (conn + 1) % NCONN;
       wait_done();
+      in_flight = 1'b0;
+      if (mid_traffic) begin
+        first_cycle_traffic(conn, in_flight);
+        if (in_flight) in_traffic++;
+        else fail($sformatf("no traffic in flight for reset %0d", resets_made + 1));
+      end
       @(posedge clk);
       rst_n <= 1'b0;
       rconn_reset_idx <= CONN_W'(conn);
+      resets_made++;
+      // the models change between edges, after everything the reset edge sampled
+      @(negedge clk);
+      if (mid_traffic) forget_in_flight();
       // a block reset starts every connection again at sequence number zero
       last_ack.delete();
-      send_ok(conn % 2, conn, 0, 1000, 32'(conn));
-      // a message of the next connection on the other output in the same cycles
-      if (conn % 4 >= 2) begin
-        int other;
-        other = (conn + 1) % NCONN;
-        send_ok(1 - conn % 2, other, 0, 1000, 32'(other));
-      end
-      repeat (3) @(posedge clk);
+      for (int c = 0; c < NCONN; c++) next_seq[c] = 0;
+      send_ok(host, conn, next_seq[conn]++, 1000, 32'(conn));
+      name_first(host, 1'b0, message_flits(1000));
+      case (conn % 4)
+        2: begin
+          send_ok(1 - host, other, next_seq[other]++, 1000, 32'(other));
+          name_first(1 - host, 1'b0, message_flits(1000));
+        end
+        3: begin
+          send_response(1 - host, PT_ACK, other, conn, ST_OK);
+          name_first(1 - host, 1'b1, 1);
+        end
+        default: ;
+      endcase
+      repeat (1 + urand(4)) @(posedge clk);
       rst_n <= 1'b1;
       @(posedge clk);
-      if (!ej_valid[conn%2]) fail("first flit not offered in the first cycle after reset");
-      if (!ej_ready[conn%2]) late_take++;
     end
     wait_done();
-    $display("first_cycle: header taken later than the first cycle in %0d of %0d resets",
-             late_take, NCONN);
+    first_watch = 1'b0;
+    $display("first_cycle: %0d resets%s, %0d with every named header offered in the first cycle after",
+             resets_made, mid_traffic ? $sformatf(" (%0d with traffic in flight)", in_traffic) : "",
+             first_offered);
+    $display("first_cycle: taken in that cycle: %0d of %0d request headers, %0d of %0d responses, %0d of %0d headers offered alone",
+             first_req_taken, first_req, first_rsp_taken, first_rsp, first_alone_taken,
+             first_alone);
+    if (first_releases != resets_made)
+      fail($sformatf("%0d releases seen for %0d resets", first_releases, resets_made));
+    if (first_offered != resets_made)
+      fail($sformatf("only %0d of %0d resets were followed by their headers in the first cycle",
+                     first_offered, resets_made));
   endtask
 
   // A connection reset requested in the first cycle after a block reset, with a message on
@@ -2412,6 +2623,7 @@ module ck_eject_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     aw_waits_w = $test$plusargs("aw_waits_w");
+    mid_traffic = $test$plusargs("mid_traffic");
     void'($urandom(seed));
     route_cfg = '0;
     ni_cfg = '0;

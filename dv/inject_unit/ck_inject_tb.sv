@@ -258,10 +258,31 @@ module ck_inject_tb;
     expected_completions++;
   endfunction
 
+  // A message whose command the driver offers only at the falling edge of the given cycle.
+  function automatic int unsigned add_timed_msg(input int unsigned qid, input int unsigned conn,
+                                                input longint unsigned local_addr,
+                                                input longint unsigned remote_addr,
+                                                input int unsigned length,
+                                                input longint unsigned when);
+    add_msg(qid, conn, local_addr, remote_addr, length);
+    void'(pending_cmds[qid].pop_back());
+    cmd_at_id = int'(msgs.size() - 1);
+    cmd_at_cycle = when;
+    return msgs.size() - 1;
+  endfunction
+
   // COMMAND DRIVER
   int unsigned cmd_turn;
   bit          cmd_taken;
   bit          offer_now;  // offer at the next falling edge, without the random pause
+  // a command offered in the first cycle after a connection reset (sconn_first_cycle)
+  int              first_cmd_id;  // its message, -1 for none
+  int unsigned     first_cmd_conn;
+  longint unsigned first_cmd_edge;  // value of cycle at the rising edge that samples it first
+  longint unsigned first_cmd_accepted;  // value of cycle at the rising edge that takes it
+  longint unsigned conn_reset_edge;  // value of cycle at the rising edge that samples the pulse
+  int unsigned     first_cmd_offers;
+  int unsigned     first_cmd_taken;  // taken at that edge
 
   always @(posedge clk) begin
     cmd_taken = 0;
@@ -270,6 +291,7 @@ module ck_inject_tb;
       cmd_taken = 1;
       id = pending_cmds[cmd_req.qid].pop_front();
       accept_cycle.push_back(cycle);
+      if (int'(id) == first_cmd_id) first_cmd_accepted = cycle;
       if (msgs[id].bad) bad_expect.push_back(id);
     end
   end
@@ -280,7 +302,13 @@ module ck_inject_tb;
   int unsigned quiet_needed;
   int unsigned quiet_seen;
 
-  // A command stays offered, unchanged, until it is taken.
+  // A command stays offered, unchanged, until it is taken. A command named by cmd_at_id is added
+  // and offered at the falling edge of cycle cmd_at_cycle, whatever else is pending, and no other
+  // command is offered while cmd_hold is set.
+  bit              cmd_hold;
+  int              cmd_at_id;  // message index for the timed command, -1 for none
+  longint unsigned cmd_at_cycle;
+
   always @(negedge clk) begin
     if (!rst_n || !cmd_req.valid || cmd_taken) cmd_req.valid <= 1'b0;
     quiet_seen = rst_n && idle ? quiet_seen + 1 : 0;
@@ -288,7 +316,27 @@ module ck_inject_tb;
       burst_left   = 1 + $urandom % 8;
       quiet_needed = 1 + $urandom % 30;
     end
-    if (rst_n && (!cmd_req.valid || cmd_taken) && (!gated || burst_left != 0)) begin
+    if (rst_n && cmd_at_id >= 0 && cycle == cmd_at_cycle) begin
+      msg_t         m;
+      ck_cmd_desc_t desc;
+      m = msgs[cmd_at_id];
+      if (cmd_req.valid && !cmd_taken)
+        fail($sformatf("command port busy when message %0d is due to be offered", cmd_at_id));
+      pending_cmds[m.qid].push_back(m.id);
+      desc = '0;
+      desc.opcode = OP_PUT;
+      desc.conn = CONN_W'(m.conn);
+      desc.local_addr = ADDR_W'(m.local_addr);
+      desc.remote_addr = ADDR_W'(m.remote_addr);
+      desc.length = MSG_LEN_W'(m.length);
+      desc.tag = m.tag;
+      desc.imm = 32'(m.id);
+      cmd_req.valid <= 1'b1;
+      cmd_req.qid <= 2'(m.qid);
+      cmd_req.desc <= desc;
+      cmd_at_id = -1;
+    end else if (rst_n && (!cmd_req.valid || cmd_taken) && (!gated || burst_left != 0)
+                 && !cmd_hold) begin
       for (int k = 0; k < 4; k++) begin
         int unsigned q;
         q = (cmd_turn + k) % 4;
@@ -1451,6 +1499,193 @@ module ck_inject_tb;
     end
   endtask
 
+  // COMMAND IN THE FIRST CYCLE AFTER A CONNECTION RESET
+  // In the block, SCONN_RESET takes effect with its APB write, whose access phase ends at the edge
+  // where PREADY is high, and the register block shows the unit its pulse in the cycle after that
+  // edge. A command shown in the first cycle after the write is therefore sampled by the unit at
+  // the same edge as the pulse. Here the pulse is driven at the falling edge of cycle r and
+  // sampled at the rising edge that ends cycle r. Half the rounds show the command from the same
+  // falling edge, so that the unit samples it with the pulse as in the block, and half from the
+  // falling edge of cycle r + 1, the first cycle after the pulse. Either way the command is
+  // issued after the reset, so it takes the new generation and the numbering from zero, behind
+  // any old command still in its queue (Commands). The messages issued before the reset complete
+  // with TIMEOUT, in sequence order and ahead of it (Connection reset, Completions), which
+  // check_resets_took_effect and the completion checks follow.
+
+  always @(posedge clk) begin
+    if (rst_n && first_cmd_id >= 0 && cycle == first_cmd_edge) begin
+      if (cmd_req.valid !== 1'b1 || cmd_req.desc.conn != CONN_W'(first_cmd_conn)
+          || cmd_req.desc.imm != 32'(first_cmd_id)) begin
+        fail($sformatf("message %0d not offered at its edge of the connection reset", first_cmd_id));
+      end else begin
+        first_cmd_offers++;
+        if (cmd_rsp.ready === 1'b1) first_cmd_taken++;
+        $display("%0d message %0d sampled %0s the reset pulse of connection %0d%0s", cycle,
+                 first_cmd_id, cycle == conn_reset_edge ? "with" : "in the cycle after",
+                 first_cmd_conn, cmd_rsp.ready === 1'b1 ? ", taken there" : ", not taken there");
+      end
+    end
+  end
+
+  function automatic string old_outcomes(input int unsigned first, input int unsigned count);
+    string text;
+    text = "";
+    for (int unsigned i = first; i < first + count; i++) begin
+      text = {text, $sformatf("%0s%0d:%0s%0s", i == first ? "" : " ", i, msgs[i].done_status.name(),
+                              msgs[i].closed_by != 0 ? "(closed)" : "")};
+    end
+    return text;
+  endfunction
+
+  // Connections and queues of the rounds: a window of 1, of 16 and of 4 and 7, the first
+  // command in the queue of the old commands or in another one.
+  task automatic sconn_first_cycle(input int unsigned rounds);
+    int unsigned conns[4] = '{0, 1, 2, 5};
+    int unsigned with_partly;  // rounds whose reset cut an old message partly sent
+    int unsigned with_behind;  // rounds whose first command waited behind renumbered commands
+    int unsigned with_cut;  // rounds whose reset cut a transfer that had its CTS
+    with_partly = 0;
+    with_behind = 0;
+    with_cut = 0;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned     c;
+      int unsigned     q_old;
+      int unsigned     q_new;
+      int unsigned     count;
+      int unsigned     first_old;
+      int unsigned     id;
+      int unsigned     seen_before;
+      int unsigned     unseen_before;
+      int unsigned     partly_sent;
+      int unsigned     renumbered;
+      int unsigned     delay;
+      int unsigned     waited;
+      bit              cut_round;
+      int unsigned     last_old;
+      int unsigned     offset;  // cycles from the reset pulse to the command
+      longint unsigned reset_at;
+      longint unsigned base;
+      c = conns[round%4];
+      q_old = $urandom % 4;
+      q_new = round % 2 == 0 ? q_old : (q_old + 1 + $urandom % 3) % 4;
+      offset = (round / 4) % 2;
+      base = 64'h100_0000 + 64'h10_0000 * round;
+      // Old traffic: at most seven commands, so the queue keeps room for the first one
+      count = 2 + $urandom % 6;
+      first_old = msgs.size();
+      cut_round = adaptive && round % 4 == 3;
+      for (int unsigned k = 0; k < count; k++) begin
+        int unsigned length;
+        length = chance(30) ? 1 + $urandom % 64 : 256 + $urandom % 2500;
+        if (cut_round && k == count - 1) length = 6000 + $urandom % 3000;
+        add_msg(q_old, c, base + 64'h1_0000 * k, 64'hC000_0000 + 64'h10_0000 * round
+                + 64'h1_0000 * k, length);
+      end
+      // Every command is taken, and the reset falls while a message is in flight, after a random
+      // wait or once the last old message has been seen, whichever is first.
+      while (pending_cmds[q_old].size() != 0 || cmd_req.valid) begin
+        @(posedge clk);
+        if (cycle > MAX_CYCLES) begin
+          fail($sformatf("round %0d: old commands not taken", round));
+          return;
+        end
+      end
+      cmd_hold = 1;
+      delay = $urandom % 200;
+      waited = 0;
+      // In a cut round the reset falls while the last old message, a long transfer, sends its
+      // DATA.
+      last_old = first_old + count - 1;
+      while (cut_round ? !(msgs[last_old].cts_live && msgs[last_old].data_next != 0
+                           && msgs[last_old].data_next + 256 < msgs[last_old].length
+                           && !msgs[last_old].answered)
+                       : !(in_flight(c) && (waited >= delay || msgs[last_old].first_seen)))
+      begin
+        @(posedge clk);
+        waited++;
+        if (cycle > MAX_CYCLES || msgs[last_old].completed && cut_round) begin
+          fail($sformatf("round %0d: no old message in flight to reset", round));
+          return;
+        end
+      end
+      // the state of the old messages when the reset is scheduled, two cycles ahead
+      seen_before = 0;
+      unseen_before = 0;
+      partly_sent = 0;
+      for (int unsigned i = first_old; i < first_old + count; i++) begin
+        if (msgs[i].first_seen && !msgs[i].completed && !msgs[i].answered) seen_before++;
+        if (!msgs[i].first_seen && !msgs[i].bad) unseen_before++;
+        if (msgs[i].first_seen && msgs[i].bytes_seen < msgs[i].length) partly_sent++;
+      end
+      reset_at = cycle + 2;
+      conn_reset_at.push_back(reset_at);
+      conn_reset_conn.push_back(c);
+      id = add_timed_msg(q_new, c, base + 64'h8_0000, 64'hC800_0000 + 64'h10_0000 * round,
+                         chance(50) ? 1 + $urandom % 64 : 256 + $urandom % 1500,
+                         reset_at + offset);
+      first_cmd_id = int'(id);
+      first_cmd_conn = c;
+      first_cmd_edge = reset_at + offset;
+      conn_reset_edge = reset_at;
+      $display("%0d round %0d: connection %0d, %0d old messages in flight, %0d partly sent, %0d not yet seen; command %0d cycles after the pulse in queue %0d (old commands in %0d)",
+               cycle, round, c, seen_before, partly_sent, unseen_before, offset, q_new, q_old);
+      while (!msgs[id].completed && cycle < reset_at + 40000) @(posedge clk);
+      first_cmd_id = -1;
+      cmd_hold = 0;
+      while (completions < expected_completions && cycle < reset_at + 40000) @(posedge clk);
+      // The first command: new generation, numbered with the messages issued after the reset,
+      // completed OK and after every message issued before the reset
+      if (!msgs[id].completed) begin
+        fail($sformatf("round %0d: first command after the reset never completed", round));
+        continue;
+      end
+      $display("%0d round %0d: first command accepted %0d cycles after the reset, seq %0d, gen %0d (old %0d), %s",
+               cycle, round, first_cmd_accepted - reset_at, msgs[id].seq, msgs[id].gen,
+               old_gen[c], msgs[id].done_status.name());
+      $display("%0d round %0d: old messages %0d to %0d: %s", cycle, round, first_old,
+               first_old + count - 1, old_outcomes(first_old, count));
+      if (msgs[id].gen != sconn[c].gen || msgs[id].closed_by != 0)
+        fail($sformatf("round %0d: first command after the reset sent with generation %0d, expected %0d",
+                       round, msgs[id].gen, sconn[c].gen));
+      if (msgs[id].done_status != ST_OK)
+        fail($sformatf("round %0d: first command after the reset completed with %s", round,
+                       msgs[id].done_status.name()));
+      // old commands still queued at the reset are issued after it, numbered from zero, and
+      // a first command in their queue comes after all of them
+      renumbered = 0;
+      for (int unsigned i = first_old; i < first_old + count; i++) begin
+        if (msgs[i].first_seen && msgs[i].gen == sconn[c].gen && msgs[i].closed_by == 0)
+          renumbered++;
+      end
+      if (partly_sent != 0) with_partly++;
+      if (q_new == q_old && renumbered != 0) with_behind++;
+      for (int unsigned i = first_old; i < first_old + count; i++) begin
+        if (msgs[i].reset_cut) begin
+          with_cut++;
+          break;
+        end
+      end
+      if (q_new == q_old ? msgs[id].seq != renumbered : msgs[id].seq > renumbered)
+        fail($sformatf("round %0d: first command has seq %0d with %0d old commands issued after the reset",
+                       round, msgs[id].seq, renumbered));
+      for (int unsigned i = first_old; i < first_old + count; i++) begin
+        if (msgs[i].closed_by == last_reset[c] && msgs[i].done_cycle >= msgs[id].done_cycle)
+          fail($sformatf("round %0d: message %0d issued before the reset completed after the first command",
+                         round, i));
+      end
+    end
+    if (adaptive && with_cut < rounds / 4)
+      fail($sformatf("%0d resets cut a transfer after its CTS, expected at least %0d", with_cut,
+                     rounds / 4));
+    if (first_cmd_offers != rounds)
+      fail($sformatf("%0d of %0d connection resets met by a command at their edge or in the cycle after",
+                     first_cmd_offers, rounds));
+    $display("commands with the reset pulse or in the cycle after it: %0d offered, %0d taken there",
+             first_cmd_offers, first_cmd_taken);
+    $display("resets with an old message partly sent: %0d, with the first command behind renumbered old commands: %0d, cutting a transfer after its CTS: %0d",
+             with_partly, with_behind, with_cut);
+  endtask
+
   // Memory, completion and response settings shared by the random tests
   function automatic void random_settings();
     read_latency = 1 + $urandom % 30;
@@ -1494,6 +1729,12 @@ module ck_inject_tb;
     cts_drop_seen = 0;
     resets_must_close = 0;
     offer_now = 0;
+    cmd_hold = 0;
+    cmd_at_id = -1;
+    cmd_at_cycle = 0;
+    first_cmd_id = -1;
+    first_cmd_offers = 0;
+    first_cmd_taken = 0;
     resets_applied = 0;
     stale_answers = 0;
     resp_drops = 0;
@@ -1572,6 +1813,18 @@ module ck_inject_tb;
         resp_delay_max = 400;
         cpl_ready_percent = 70;
         num_msgs = 250;
+      end
+      "sconn_first_cycle": begin
+        read_latency = 8;
+        resp_delay_max = 400;
+        cpl_ready_percent = 70;
+      end
+      "rdv_sconn_first_cycle": begin
+        adaptive = 1;
+        eager_max = 700;
+        read_latency = 8;
+        resp_delay_max = 400;
+        cpl_ready_percent = 70;
       end
       "rdv_directed": begin
         adaptive = 1;
@@ -1702,6 +1955,10 @@ module ck_inject_tb;
         reset_in_flight(2500, 1);
         reset_in_flight(3500, 0);
         reset_in_flight(5000, 3);
+      end
+      "sconn_first_cycle", "rdv_sconn_first_cycle": begin
+        resets_must_close = 1;
+        sconn_first_cycle(adaptive ? 32 : 16);
       end
       "rdv_directed": rdv_directed();
       "rdv_order": rdv_order();

@@ -473,3 +473,435 @@
     check_counter(1, NI_DROP_PKT, 0, 0, "drop_pkt");
     check_counter(1, NI_SEQ_GAP, 0, 0, "seq_gap");
   endtask
+
+  // CONNECTION RESET AND THE FIRST CYCLE AFTER IT
+  // A connection reset takes effect with its register write, whose access phase ends at the edge
+  // where PREADY is high (no wait state on a write). The first cycle after the reset is the cycle
+  // after that edge, and what it carries is first sampled at the next edge. The watch below
+  // records, on node 0, the edge that completes the SCONN_RESET write and the first edge that
+  // samples a command with the watched tag, and on node 1 the edge that completes the
+  // RCONN_RESET write and the first edge that takes the watched message's first header from a
+  // host output of the router.
+  bit               fc_watch;
+  logic [TAG_W-1:0] fc_tag;
+  longint unsigned  fc_write_edge;
+  longint unsigned  fc_offer_edge;
+  bit               fc_offer_taken;  // the command was taken at the edge that first sampled it
+  bit               rc_watch;
+  logic [GEN_W-1:0] rc_gen;
+  longint unsigned  rc_write_edge;
+  longint unsigned  rc_offer_edge;  // first edge that samples the header offered
+  longint unsigned  rc_take_edge;
+
+  always @(posedge clk) begin
+    if (fc_watch) begin
+      if (u_node0.apb_req.psel && u_node0.apb_req.penable && u_node0.apb_req.pwrite &&
+          u_node0.apb_req.paddr == REG_SCONN_RESET && u_node0.apb_rsp.pready === 1'b1)
+        fc_write_edge = cycle;
+      if (fc_offer_edge == 0 && u_node0.cmd_req.valid === 1'b1 &&
+          u_node0.cmd_req.desc.tag == fc_tag) begin
+        fc_offer_edge  = cycle;
+        fc_offer_taken = u_node0.cmd_rsp.ready === 1'b1;
+      end
+    end
+    if (rc_watch) begin
+      if (u_node1.apb_req.psel && u_node1.apb_req.penable && u_node1.apb_req.pwrite &&
+          u_node1.apb_req.paddr == REG_RCONN_RESET && u_node1.apb_rsp.pready === 1'b1)
+        rc_write_edge = cycle;
+      for (int p = int'(PORT_H0); p <= int'(PORT_H1); p++) begin
+        ck_hdr_t hdr;
+        hdr = ck_hdr_t'(u_node1.u_dut.out_flit[p].data[$bits(ck_hdr_t)-1:0]);
+        if (u_node1.u_dut.out_valid[p] === 1'b1 && u_node1.u_dut.out_flit[p].head &&
+            hdr.route.ptype == PT_EAGER_FIRST && hdr.conn == '0 && hdr.gen == rc_gen &&
+            hdr.seq == '0) begin
+          if (rc_offer_edge == 0) rc_offer_edge = cycle;
+          if (rc_take_edge == 0 && u_node1.u_dut.out_ready[p] === 1'b1) rc_take_edge = cycle;
+        end
+      end
+    end
+  end
+
+  // Receive connection 0 of node 1 moves to the next generation, disabled around the change where
+  // disable_first is set and reset where reset_receiver is set.
+  task automatic next_generation_at_receiver(input logic [GEN_W-1:0] gen, input bit disable_first,
+                                             input bit reset_receiver);
+    if (disable_first) apb_write(1, REG_RCONN_SRC, 32'(peer_of(1, 0)));
+    apb_write(1, REG_RCONN_CFG, {18'd0, 6'(0), 4'd0, gen});
+    if (reset_receiver) apb_write(1, REG_RCONN_RESET, 32'd0);
+    if (disable_first) apb_write(1, REG_RCONN_SRC, 32'h8000_0000 | 32'(peer_of(1, 0)));
+    model.set_rconn(1, 0, peer_of(1, 0), 0, gen);
+  endtask
+
+  // Send connection 0 of node 0 moves to the next generation, disabled around the change. The
+  // model numbers its commands from zero again, and the SCONN_RESET write is the caller's.
+  task automatic next_generation_at_sender(input logic [GEN_W-1:0] gen, input int unsigned win);
+    apb_write(0, REG_SCONN_DST, 32'(peer_of(0, 0)));
+    apb_write(0, REG_SCONN_CFG, {12'd0, gen, 3'd0, 5'(win), 2'd0, 6'd0});
+    apb_write(0, REG_SCONN_DST, 32'h8000_0000 | 32'(peer_of(0, 0)));
+    model.set_sconn(0, 0, peer_of(0, 0), 0, gen);
+    model.reset_sconn(0, 0);
+  endtask
+
+  // Node 1's completion port is held and its completion queue filled with the receive
+  // completions of short messages on connection 1, so that later messages complete at node 1
+  // but are neither released nor answered, while ejection goes on (Protocol rules). Of six, at
+  // least one must stay unanswered.
+  localparam int unsigned FILLERS = 6;
+
+  task automatic fill_completion_queue();
+    ck_ref_msg       fill[$];
+    longint unsigned start;
+    int unsigned     answered;
+    u_node1.u_cmd.hold_ready_low = 1;
+    for (int k = 0; k < int'(FILLERS); k++) fill.push_back(send(0, 1, $urandom_range(64, 1)));
+    start = cycle;
+    foreach (fill[k]) begin
+      while (!fill[k].packet_seen[0] && cycle - start < 5000) @(posedge clk);
+    end
+    repeat (300) @(posedge clk);
+    answered = 0;
+    foreach (fill[k]) answered += int'(fill[k].send_done);
+    $display("[%0d] node 1 completion port held: %0d of %0d messages of connection 1 answered",
+             cycle, answered, FILLERS);
+    if (answered == FILLERS)
+      fail("node 1 released every message with its completion port held");
+  endtask
+
+  // Old messages on connection 0 of node 0, with node 1's completion queue full so that none is
+  // released and answered: win of them issued, the last one long, and queued more behind them
+  // in the queue with the window full. With partial, node 0's reads stop once the long one's
+  // first packet has left, so it still has packets to send. Returns once the issued messages
+  // have sent what they can and the queued ones are taken.
+  task automatic old_traffic(input int unsigned win, input int unsigned queued_count,
+                             input bit partial, output ck_ref_msg issued[$],
+                             output ck_ref_msg queued[$]);
+    longint unsigned start;
+    ck_ref_msg       long_msg;
+    issued.delete();
+    queued.delete();
+    fill_completion_queue();
+    for (int unsigned k = 0; k < win; k++) begin
+      int unsigned bytes;
+      bytes = k == win - 1 ? $urandom_range(8192, 4096) : $urandom_range(1200, 1);
+      issued.push_back(send(0, 0, bytes));
+    end
+    for (int unsigned k = 0; k < queued_count; k++) begin
+      queued.push_back(send(0, 0, $urandom_range(900, 1)));
+    end
+    long_msg = issued[win-1];
+    start = cycle;
+    if (partial) begin
+      while (!long_msg.packet_seen[0] && cycle - start < 5000) @(posedge clk);
+      u_node0.u_mem.ready_percent = 0;
+    end else begin
+      foreach (issued[k]) begin
+        while (!issued[k].packet_seen[issued[k].packets-1] && cycle - start < 5000)
+          @(posedge clk);
+      end
+    end
+    while ((commands_waiting(0) != 0 || !queued_all_accepted(queued)) && cycle - start < 5000)
+      @(posedge clk);
+    if (cycle - start >= 5000) fail("old messages not under way after 5000 cycles");
+    repeat (200) @(posedge clk);
+    foreach (issued[k]) begin
+      if (issued[k].first_header_cycle == 0)
+        fail($sformatf("%s within the window was not sent", issued[k].name()));
+      issued[k].timeout_ok = 1;
+    end
+    if (partial) begin
+      long_msg.close_ok = 1;
+      if (long_msg.packet_seen[long_msg.packets-1])
+        fail($sformatf("%s sent all its packets with the reads stopped", long_msg.name()));
+    end else if (!long_msg.packet_seen[long_msg.packets-1]) begin
+      fail($sformatf("%s did not send all its packets", long_msg.name()));
+    end
+    foreach (queued[k]) begin
+      if (!queued[k].accepted) fail($sformatf("%s not taken into its queue", queued[k].name()));
+      if (queued[k].first_header_cycle != 0)
+        fail($sformatf("%s sent with the window full", queued[k].name()));
+    end
+  endtask
+
+  function automatic bit queued_all_accepted(input ck_ref_msg queued[$]);
+    foreach (queued[k]) if (!queued[k].accepted) return 0;
+    return 1;
+  endfunction
+
+  // SEND CONNECTION RESET WITH A COMMAND IN ITS FIRST CYCLE
+  // Each round puts old messages in flight on connection 0 of node 0: issued and unanswered, the
+  // last one long and in half the rounds still sending, and up to three commands queued behind
+  // the full window. The receive end moves to the next generation and is reset, then the send
+  // end, whose SCONN_RESET write is followed in the next cycle by a command on connection 0.
+  // That command is issued after the reset: new generation, numbered after the renumbered queued
+  // commands, OK at both ends, and completed after every old message. The old issued messages end
+  // with TIMEOUT, those fully sent right after the reset and complete at node 1 once its
+  // completion port takes records again, the one still sending after its last packet and closed
+  // at node 1.
+  localparam int unsigned FIRST_ROUNDS = 4;
+  localparam int unsigned RIGHT_AFTER = 200;  // cycles for the TIMEOUT of a message fully sent
+
+  task automatic sconn_first_round(input int unsigned round, input bit partial,
+                                   input int unsigned queued_count, input int unsigned win,
+                                   inout int unsigned offers, inout int unsigned taken);
+    logic [GEN_W-1:0] next_gen;
+    ck_ref_msg        issued[$];
+    ck_ref_msg        queued[$];
+    ck_ref_msg        first;
+    ck_ref_msg        long_msg;
+    longint unsigned  reset_edge;
+    longint unsigned  start;
+    next_gen = generation + 1'b1;
+    apb_write(0, REG_SCONN_CFG, {12'd0, generation, 3'd0, 5'(win), 2'd0, 6'd0});
+    old_traffic(win, queued_count, partial, issued, queued);
+    long_msg = issued[win-1];
+    $display("[%0d] round %0d: %0d old messages issued (the last %0d bytes, %0d of %0d packets sent), %0d queued",
+             cycle, round, issued.size(), long_msg.length(), count_seen(long_msg),
+             long_msg.packets, queued.size());
+
+    next_generation_at_receiver(next_gen, 1, 1);
+    next_generation_at_sender(next_gen, win);
+    model.renumber_queued(queued);
+
+    // The SCONN_RESET write, and the command pushed in its access phase, so that the command
+    // port driver shows it from the edge that completes the write
+    fc_write_edge = 0;
+    fc_offer_edge = 0;
+    fc_offer_taken = 0;
+    fc_tag = '1;
+    fc_watch = 1;
+    fork
+      apb_write(0, REG_SCONN_RESET, 32'd0);
+      begin
+        do @(negedge clk);
+        while (!(u_node0.apb_req.psel && u_node0.apb_req.penable && u_node0.apb_req.pwrite &&
+                 u_node0.apb_req.paddr == REG_SCONN_RESET));
+        first = send(0, 0, $urandom_range(1500, 1));
+        fc_tag = first.desc.tag;
+      end
+    join
+    u_node0.u_mem.ready_percent = 100;
+    start = cycle;
+    while (!first.accepted && cycle - start < 2000) @(posedge clk);
+    fc_watch = 0;
+    reset_edge = fc_write_edge;
+    if (fc_write_edge == 0 || fc_offer_edge != fc_write_edge + 1) begin
+      fail($sformatf("round %0d: SCONN_RESET written at edge %0d, first command first sampled at edge %0d",
+                     round, fc_write_edge, fc_offer_edge));
+    end else begin
+      offers++;
+      if (fc_offer_taken) taken++;
+    end
+    $display("[%0d] round %0d: SCONN_RESET at edge %0d, first command sampled from edge %0d, taken at edge %0d",
+             cycle, round, fc_write_edge, fc_offer_edge, first.accept_cycle);
+
+    repeat (300) @(posedge clk);
+    u_node1.u_cmd.hold_ready_low = 0;
+    wait_finished(40000);
+
+    // The old issued messages
+    foreach (issued[k]) begin
+      ck_ref_msg m;
+      m = issued[k];
+      if (!m.send_done || m.send_status != ST_TIMEOUT) begin
+        fail($sformatf("%s issued before the reset ended with %s", m.name(),
+                       m.send_done ? m.send_status.name() : "no completion"));
+        continue;
+      end
+      if (m.send_cycle >= first.send_cycle)
+        fail($sformatf("%s issued before the reset completed after %s", m.name(), first.name()));
+      if (m == long_msg && partial) begin
+        if (!m.packet_seen[m.packets-1])
+          fail($sformatf("%s still sending at the reset did not send its last packet", m.name()));
+        if (m.recv_done)
+          fail($sformatf("%s still arriving at the receiver's reset has a receive completion",
+                         m.name()));
+      end else begin
+        if (m.send_cycle > reset_edge + RIGHT_AFTER)
+          fail($sformatf("%s fully sent before the reset ended %0d cycles after it", m.name(),
+                         m.send_cycle - reset_edge));
+        if (!m.recv_done || m.recv_status != ST_OK)
+          fail($sformatf("%s complete at the receiver's reset has no OK receive completion",
+                         m.name()));
+      end
+      $display("%s: send %s %0d cycles after the reset, receive %s", m.name(),
+               m.send_status.name(), m.send_cycle - reset_edge,
+               m.recv_done ? m.recv_status.name() : "none");
+    end
+
+    // The queued commands and the first command, issued after the reset
+    foreach (queued[k]) begin
+      if (queued[k].seq != k || queued[k].gen != next_gen)
+        fail($sformatf("%s renumbered wrongly by the test", queued[k].name()));
+    end
+    if (first.seq != int'(queued_count) || first.gen != next_gen)
+      fail($sformatf("%s expected at seq %0d of generation %0d", first.name(), queued_count,
+                     next_gen));
+    if (!first.send_done || first.send_status != ST_OK || !first.recv_done ||
+        first.recv_status != ST_OK)
+      fail($sformatf("%s offered in the first cycle after SCONN_RESET did not complete OK at both ends",
+                     first.name()));
+    foreach (queued[k]) begin
+      if (queued[k].send_done && queued[k].send_cycle >= first.send_cycle)
+        fail($sformatf("%s queued before the reset completed after %s", queued[k].name(),
+                       first.name()));
+    end
+    $display("%s: seq %0d generation %0d, send %s, receive %s", first.name(), first.seq,
+             first.gen, first.send_done ? first.send_status.name() : "none",
+             first.recv_done ? first.recv_status.name() : "none");
+    generation = next_gen;
+  endtask
+
+  function automatic int unsigned count_seen(input ck_ref_msg m);
+    int unsigned count;
+    count = 0;
+    for (int k = 0; k < int'(m.packets); k++) count += int'(m.packet_seen[k]);
+    return count;
+  endfunction
+
+  task automatic test_sconn_first_cycle();
+    int unsigned offers;
+    int unsigned taken;
+    offers = 0;
+    taken = 0;
+    for (int unsigned round = 0; round < FIRST_ROUNDS; round++) begin
+      sconn_first_round(round, round % 2 == 0, round == 0 ? 0 : $urandom_range(3, 1),
+                        $urandom_range(4, 2), offers, taken);
+    end
+    $display("commands offered in the first cycle after SCONN_RESET: %0d of %0d rounds, %0d taken in that cycle",
+             offers, FIRST_ROUNDS, taken);
+    if (offers != FIRST_ROUNDS)
+      fail($sformatf("%0d of %0d SCONN_RESET writes followed by a command in their first cycle",
+                     offers, FIRST_ROUNDS));
+    check_counter(0, NI_TX_TIMEOUT, 0, 0, "tx_timeout");
+    check_counter(1, NI_SEQ_GAP, 0, 0, "seq_gap");
+  endtask
+
+  // RECEIVE CONNECTION RESET WITH A HEADER IN ITS FIRST CYCLE
+  // A packet taken from a host output after the APB write to RCONN_RESET has completed is checked
+  // after the reset (Connection reset), so the first header of a message numbered from zero that
+  // is taken in the first cycle after the write must be accepted, however many old messages the
+  // connection had taken. Each trial puts old messages of connection 0 in flight at node 1: some
+  // complete and held behind node 1's full completion queue, the last one long and cut off at
+  // node 0 by stopped reads. Node 1 moves the connection to the next generation and node 0 resets its end, then
+  // node 0 sends a new message and node 1 writes RCONN_RESET so that its access phase ends in the
+  // cycle before the new header is taken. The header's way from the command to node 1's host
+  // output does not depend on the reset, so each trial moves the write by the error of the one
+  // before. A header taken at or before the write's last edge may be checked on either side of
+  // the reset, so that message may then also end closed, with TIMEOUT at the sender.
+  localparam int unsigned RC_TRIALS = 10;
+  localparam int unsigned RC_HITS = 3;
+  localparam int unsigned RC_SEND_TIMEOUT = 6000;  // longer than any hold of a trial
+
+  task automatic rconn_first_trial(input int unsigned trial, inout int offset, output int delta);
+    logic [GEN_W-1:0] next_gen;
+    ck_ref_msg        issued[$];
+    ck_ref_msg        queued[$];
+    ck_ref_msg        m;
+    ck_ref_msg        long_msg;
+    longint unsigned  start;
+    next_gen = generation + 1'b1;
+    old_traffic($urandom_range(3, 2), 0, 1, issued, queued);
+    long_msg = issued[issued.size()-1];
+
+    // Node 1 takes no more packets of the old generation, node 0 starts again, and the rest of
+    // the long message leaves node 0 and is dropped at node 1.
+    next_generation_at_receiver(next_gen, 0, 0);
+    next_generation_at_sender(next_gen, window);
+    apb_write(0, REG_SCONN_RESET, 32'd0);
+    u_node0.u_mem.ready_percent = 100;
+    start = cycle;
+    while (!long_msg.packet_seen[long_msg.packets-1] && cycle - start < 5000) @(posedge clk);
+    if (!long_msg.packet_seen[long_msg.packets-1])
+      fail($sformatf("trial %0d: %s did not send its last packet after the reset", trial,
+                     long_msg.name()));
+    repeat (100) @(posedge clk);
+
+    // The new message, and the reset written offset cycles later
+    rc_gen = next_gen;
+    rc_write_edge = 0;
+    rc_offer_edge = 0;
+    rc_take_edge = 0;
+    rc_watch = 1;
+    m = send(0, 0, $urandom_range(800, 1));
+    repeat (offset) @(posedge clk);
+    apb_write(1, REG_RCONN_RESET, 32'd0);
+    start = cycle;
+    while (rc_take_edge == 0 && cycle - start < 2000) @(posedge clk);
+    rc_watch = 0;
+    if (rc_take_edge == 0 || rc_write_edge == 0) begin
+      fail($sformatf("trial %0d: RCONN_RESET at edge %0d, header of %s taken at edge %0d", trial,
+                     rc_write_edge, m.name(), rc_take_edge));
+      delta = 0;
+      m.timeout_ok = 1;
+      m.close_ok = 1;
+    end else begin
+      delta = int'(rc_take_edge) - int'(rc_write_edge);
+      if (delta <= 0) begin
+        m.timeout_ok = 1;
+        m.close_ok = 1;
+      end
+    end
+    $display("[%0d] trial %0d: RCONN_RESET written from %0d cycles after the command, completed at edge %0d, new header offered from edge %0d and taken at edge %0d (%0d after)",
+             cycle, trial, offset, rc_write_edge, rc_offer_edge, rc_take_edge, delta);
+    offset += delta - 1;
+    if (offset < 0) offset = 0;
+
+    repeat (300) @(posedge clk);
+    u_node1.u_cmd.hold_ready_low = 0;
+    wait_finished(4 * RC_SEND_TIMEOUT + 20000);
+
+    // The old messages: those with all packets at node 1 complete there, the long one is
+    // closed, and all end with TIMEOUT at node 0
+    foreach (issued[k]) begin
+      ck_ref_msg o;
+      o = issued[k];
+      if (!o.send_done || o.send_status != ST_TIMEOUT)
+        fail($sformatf("%s ended at the sender with %s, expected TIMEOUT", o.name(),
+                       o.send_done ? o.send_status.name() : "no completion"));
+      if (o == long_msg) begin
+        if (o.recv_done) fail($sformatf("%s cut off at the reset has a receive completion", o.name()));
+      end else if (!o.recv_done || o.recv_status != ST_OK) begin
+        fail($sformatf("%s complete at the reset has no OK receive completion", o.name()));
+      end else if (m.recv_done && o.recv_cycle >= m.recv_cycle) begin
+        fail($sformatf("%s of the old numbering completed after %s", o.name(), m.name()));
+      end
+      $display("%s: send %s, receive %s", o.name(), o.send_done ? o.send_status.name() : "none",
+               o.recv_done ? o.recv_status.name() : "none");
+    end
+    if (delta >= 1) begin
+      if (!m.send_done || m.send_status != ST_OK || !m.recv_done || m.recv_status != ST_OK)
+        fail($sformatf("%s taken %0d cycles after RCONN_RESET did not complete OK at both ends",
+                       m.name(), delta));
+    end
+    $display("%s: send %s, receive %s", m.name(), m.send_done ? m.send_status.name() : "none",
+             m.recv_done ? m.recv_status.name() : "none");
+    generation = next_gen;
+  endtask
+
+  task automatic test_rconn_first_cycle();
+    int          offset;
+    int          delta;
+    int unsigned hits;
+    int unsigned trial;
+    apb_write(0, REG_MSG_TIMEOUT, 32'(RC_SEND_TIMEOUT));
+    offset = 0;
+    hits = 0;
+    trial = 0;
+    while (hits < RC_HITS && trial < RC_TRIALS) begin
+      rconn_first_trial(trial, offset, delta);
+      if (delta == 1) hits++;
+      trial++;
+    end
+    $display("headers taken in the first cycle after RCONN_RESET: %0d in %0d trials", hits, trial);
+    if (hits < RC_HITS)
+      fail($sformatf("%0d of %0d trials took the new header in the first cycle after RCONN_RESET",
+                     hits, RC_HITS));
+    apb_write(0, REG_MSG_TIMEOUT, '0);
+    check_counter(1, NI_SEQ_GAP, 0, 0, "seq_gap");
+  endtask
+
+  // The two tests share one dispatch row of the test case statement.
+  task automatic test_conn_first_cycle(input string which);
+    if (which == "sconn_first_cycle") test_sconn_first_cycle();
+    else test_rconn_first_cycle();
+  endtask

@@ -1662,6 +1662,7 @@ module ck_top_tb;
       "reset_pulse": test_reset_pulse_args();
       "rconn_reset_eager": test_rconn_reset_eager();
       "sconn_reset_queued": test_sconn_reset_queued();
+      "sconn_first_cycle", "rconn_first_cycle": test_conn_first_cycle(test);
       "rx_timeout_last_cycle": test_rx_timeout_response(0);
       "rx_timeout_late": test_rx_timeout_response(1);
       "rx_timeout_held": test_rx_timeout_held();
