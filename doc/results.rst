@@ -1031,8 +1031,8 @@ in CI looks for one. A new bench loop of that form would drive wrong stimulus.
 Internal names
 ~~~~~~~~~~~~~~
 
-The cover points, the torus stall probes and ``top_power_gates`` read internal signal and
-instance names. A renamed signal breaks those testbench builds. The torus benches are not
+The cover points, the torus stall probes, ``top_power_gates`` and ``top_rconn_first_cycle`` read
+internal signal and instance names. A renamed signal breaks those testbench builds. The torus benches are not
 built with coverage.
 
 Two-node rows for the link, power and host gaps

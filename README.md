@@ -287,13 +287,17 @@ A section named below is one of Measurements and investigations unless another d
   because those timers run 128 to 256 cycles.
 - The link proofs hold `enter_low` at zero, so the replay dropped at low-power entry is checked
   only in simulation (see Seed sweep).
-- Four reset rows (`top_rx_timeout`, `top_reset_node0`, `top_reset_both`, `top_node_reset`) do not
-  check that their fixed-time reset hit traffic in flight, and `eject_unit_first_cycle` passes
-  without a header in the first cycle after reset.
-- No test offers a command in the first cycle after its connection reset, and no top-level test
-  sustains more than one dropped packet a cycle (`eject_unit_drop_load` drives that case).
-- The cover points, the torus stall probes and `top_power_gates` read internal names, so a
-  renamed signal breaks those builds (see Internal names).
+- No top-level test sustains more than one dropped packet a cycle, because requests that match
+  no state pass the check stage at most every other cycle (`eject_unit_drop_load` drives that
+  case).
+- A header in the first cycle after a block reset is offered only in the ejection unit bench
+  (`eject_unit_first_cycle`, `eject_unit_first_cycle_traffic`), because in the block the router
+  leaves reset with the interface and has nothing for a host output in that cycle.
+- `top_rconn_first_cycle` cannot hold a header at a host output, so it places its RCONN_RESET
+  write from the previous trial's error and needs 3 hits within 10 trials (it took 4 at every
+  seed tried).
+- The cover points, the torus stall probes, `top_power_gates` and `top_rconn_first_cycle` read
+  internal names, so a renamed signal breaks those builds (see Internal names).
 - A testbench must hold `rst_n` low over a clock edge, because Verilator fires no asynchronous
   reset for a reset low from time zero (see Reset in simulation).
 - No check in CI looks for the bench loop that Verilator 5.052 miscompiles, so a new one would
