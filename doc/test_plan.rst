@@ -37,6 +37,40 @@ tests are listed in ``dv/*/tests.list``, one row per test with its bench and see
      - ``ck_link``, ``ck_eject``, ``ck_router``
      - rows of the link, eject and router benches that run the concurrent forms of the proofs
 
+Resets
+------
+
+Each reset is tested alone in mid-traffic, and each has a row that offers an access in the first
+cycle after it ends. The mid-traffic rows place the reset on traffic they observe (a packet part-way
+across a link, an RTS that has left, messages in flight) and fail if the reset missed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - reset
+     - in mid-traffic
+     - access in the first cycle after
+   * - block reset (``rst_n``)
+     - ``top_node_reset``, ``top_reset_node0``, ``top_reset_both``, ``inject_unit_blockreset``,
+       ``eject_unit_reset``, ``router_reset``, ``torus_resets``, ``torus_transit_reset``
+     - ``top_first_cycle``, ``top_first_cycle_regs``, the command and RING read of the three top
+       reset rows, ``eject_unit_first_cycle``, ``eject_unit_first_cycle_traffic``,
+       ``csr_first_cycle``, ``link_first_cycle``
+   * - partner reset (the far node)
+     - ``link_partner_reset_a``, ``link_partner_reset_b``, ``link_unit_partner_reset``,
+       ``top_link_partner_reset``
+     - the far node's reset is a block reset, whose first-cycle rows are above
+   * - send connection reset (SCONN_RESET)
+     - ``top_sconn_reset``, ``top_sconn_reset_queued``, ``top_rx_timeout``,
+       ``inject_unit_connreset``, ``inject_unit_sconn_reset_data``
+     - ``inject_unit_sconn_first_cycle``, ``inject_unit_rdv_sconn_first_cycle``,
+       ``inject_unit_gated_sconn_first_cycle``, ``top_sconn_first_cycle``
+   * - receive connection reset (RCONN_RESET)
+     - ``top_rconn_reset_arriving``, ``top_rconn_reset_held``, ``top_rconn_reset_eager``,
+       ``eject_unit_rcv_reset``
+     - ``top_rconn_first_cycle``
+
 Torus traffic patterns
 ----------------------
 
