@@ -170,7 +170,41 @@ We note some limits of the unit runs:
 Results
 ~~~~~~~
 
-Every run in the table below was made before ``7ea1454`` with the earlier constraints, which
+The runs below were made with the present constraints on ``fa7465c``, whose RTL of each unit is
+that of release 1.0. Cells are counted without fill, tap and decap cells, with hold buffers, and
+the area includes the macros. Slack is in picoseconds, from the extracted layout.
+
+============  ======  ========  ======  ========  =======  ========  =======  =================  =========
+unit          cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing            result
+============  ======  ========  ======  ========  =======  ========  =======  =================  =========
+ck_pwr         1,769     219.3  44.3 %     628.2      7.5    1008.5      2.6  routed, 0 DRC      pass
+ck_link       17,492   3,981.0  28.0 %    1061.0     43.4    1201.2      0.8  routed, 0 DRC      pass
+ck_swalloc    31,627   3,337.6  43.1 %       7.1     18.3     710.8      2.5  routed, 0 DRC      pass
+============  ======  ========  ======  ========  =======  ========  =======  =================  =========
+
+The commands and run times, from the start of synthesis to the end of the report, were:
+
+============  ========================================================================  ========
+unit          command                                                                   run time
+============  ========================================================================  ========
+ck_pwr        ``make pnr UNIT=ck_pwr NUM_CORES=2``                                      9 min
+ck_link       ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``        66 min
+              ``HOLD_MARGIN_GRT=25``
+ck_swalloc    ``make pnr UNIT=ck_swalloc NUM_CORES=3``                                  99 min
+============  ========================================================================  ========
+
+- ``ck_swalloc`` meets setup at WC by 7.1 ps. The repair after clock tree synthesis added 191 hold
+  buffers, and detailed routing took 64 minutes and seven iterations (13,826 violations after the
+  first, then 2,875, 2,345, 61, 8, 8 and none), with a peak of 17.8 GB in its last iterations.
+- A restructure of ``ck_swalloc`` that decodes each VC's output port to one-hot beside the
+  arbiters and selects the pick with AND-OR gains 227 ps on the path from ``req`` to ``cand_hot``
+  and 22 ps on the path from ``req`` to ``grant`` in OpenSTA on the floorplan (WC), for 8 % more
+  cells. A sequential miter of the two designs from reset proves them equivalent by induction. It
+  was not taken into the release, because the unit already passes and any change to it needs a new
+  layout, and because the gain on ``grant`` and ``take`` is within the spread of the mapping
+  (about 40 ps between equivalent versions of the file).
+
+The runs below were made before ``7ea1454`` with the earlier constraints, which
 timed a unit's inputs from the reference flop but its outputs and the block's host-side inputs
 from the ideal edge. ``ck_xbar`` has no flops and keeps the ideal edge under either. Cells are
 counted without fill, tap and decap cells, with hold buffers, and the area
