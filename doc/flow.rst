@@ -59,7 +59,7 @@ Layout
 
 ``make pnr UNIT=name`` takes one unit of ``ck_icn`` at its full size through the stock OpenROAD flow
 on ASAP7, from synthesis to the routed and extracted layout, under ``build/pnr/results/asap7/name``.
-The whole block has 705,506 cells after ``make synth`` of ``097d4ee``, far past the 40,000 up to
+The whole block has 707,131 cells after ``make synth`` of ``fa7465c``, far past the 40,000 up to
 which a block is laid out whole, and is laid out unit by unit. Every run uses ``syn/pnr.mk``, which
 takes a unit or a reduced-size top (see Reduced sizes) by name, and the same ``syn/constraints.sdc``
 as ``make synth``. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
@@ -401,39 +401,35 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   land.
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
-The whole block after synthesis (``make synth`` of ``097d4ee``) has the following cells per unit,
-with macros counted as cells and included in the area. The slack is that of the worst setup path
-ending in the unit at WC, and for ``ck_xbar``, which has no registers, of the worst path through it.
+The whole block after synthesis (``make synth`` of ``fa7465c``, 54 minutes) has the following
+cells per unit, with macros counted as cells and included in the area. The slack is that of the
+worst setup path ending in the unit at WC, and for ``ck_xbar``, which has no registers, of the
+worst path through it.
 
 ==========  =========  =======  ==========  ==========
 unit        instances  cells    area um2    slack ps
 ==========  =========  =======  ==========  ==========
-ck_inject           1  160,779    24,183.8       491.0
-ck_ibuf             8  121,862    59,485.6       930.8
-ck_eject            1  110,286    17,456.2       984.8
-ck_vcalloc          1   78,166     8,325.0       555.6
-ck_link             6   74,151    21,101.9     1,559.3
-ck_obuf             8   62,283     8,918.8       656.4
-ck_csr              1   49,726     6,535.0     1,146.1
-ck_swalloc          1   27,723     2,961.4       519.2
-ck_xbar             1   13,389     1,506.8     1,217.5
-others                   7,141       843.6       554.3
-total                  705,506   151,318.1       491.0
+ck_inject           1  162,370    24,439.3       408.4
+ck_ibuf             8  121,904    59,494.3       876.3
+ck_eject            1  110,658    17,467.9       992.7
+ck_vcalloc          1   78,569     8,336.7       486.5
+ck_link             6   74,268    21,121.7     1,527.9
+ck_obuf             8   62,723     8,852.4       599.4
+ck_csr              1   48,179     6,521.7     1,167.9
+ck_swalloc          1   28,228     3,046.6       552.8
+ck_xbar             1   13,389     1,506.8     1,242.8
+others                   6,843       820.6       626.4
+total                  707,131   151,607.9       408.4
 ==========  =========  =======  ==========  ==========
 
-The others are ``ck_router``'s own logic and clock gates (4,119 cells, +554.3 ps), ``ck_pwr``
-(1,496 cells, +1,679.3 ps), and ``ck_icn`` with its reset synchronizer (1,526 cells, +1,057.4 ps
+The others are ``ck_router``'s own logic and clock gates (4,202 cells, +626.4 ps), ``ck_pwr``
+(1,496 cells, +1,698.4 ps), and ``ck_icn`` with its reset synchronizer (1,145 cells, +1,090.7 ps
 on a path from ``cmd_req`` to ``cmd_rsp``). The worst path of the block runs inside
-``ck_inject``, from its command queue to a message FIFO of its fetch stage. On ``b054d32``, before
-the AXI read port registers, it started in ``ck_csr`` and ended at an AXI output through
-``ck_inject``, at +352.3 ps. ``ck_swalloc`` and ``ck_ibuf``, whose RTL is the same in both runs,
-came out 1,678 and 581 cells smaller on ``097d4ee`` than on ``b054d32``. Why the flow's
-synthesis differs between the two runs was not traced.
-
-Since ``097d4ee`` the RTL has changed in ``ck_csr`` (the drop count ``1650040``, the ID register
-``a9ceaac`` and the two-stage read ``c0b47dc``), in ``ck_eject`` (the drop count ``1650040``) and
-in ``ck_inject`` (the staging write gate ``87b1f66`` and the R beat load enable ``c1897aa``).
-``make synth``, ``make power`` and ``make gate-reset`` were not rerun on them.
+``ck_inject``, from its command queue (``head_cmd``) to a message FIFO of its fetch stage, as on
+``097d4ee`` (+491.0 ps, 705,506 cells). On ``b054d32``, before the AXI read port registers, it
+started in ``ck_csr`` and ended at an AXI output through ``ck_inject``, at +352.3 ps. The RTL of
+``fa7465c`` is that of the present design, except for the release number that the ID register
+reads.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -668,8 +664,27 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   picosecond per thousand. That repair was stopped and the run resumed from the clock tree with
   the flow's own 5 ps margin, which added 375 buffers and left +66.9 ps of setup and +5.1 ps of
   hold on global-route parasitics. Detailed routing had 9,434 violations after its first
-  iteration, at 16 GB. The run has no figures after detailed routing, and the unit has no
-  routed figure with the present constraints. Its ``ck_inject`` is unchanged since ``c1897aa``.
+  iteration, at 16 GB, and that run was not carried further.
+- The same settings were run again on ``fa7465c``, whose ``ck_inject`` is that of ``c1897aa``
+  (``make pnr UNIT=ck_inject_reduced NUM_CORES=3 CORE_UTIL=30 PLACE_DENS=0.45``). Synthesis to
+  global routing took 34 minutes and gave the same figures as before (2,815 hold buffers after
+  clock tree synthesis, 375 after global routing, +66.9 ps of setup). Detailed routing took 39
+  minutes and five iterations (9,434 violations after the first, then 1,177, 617, 46 and none),
+  with a peak of 17.0 GB. The unit routes with no DRC violation and meets setup (+138.9 ps
+  at WC, +1,100.5 ps at BC) and hold at WC (+14.6 ps), but fails hold at BC by 22.8 ps, with
+  -5,265 ps of total negative slack.
+- The failing endpoints are the write data pins of staging bank 1 (``wd_in`` of its
+  ``fakeram7_64x256``). Each is fed from a flop of the R beat register through one hold buffer
+  and the bank's write gate. The macro asks for 50 ps of hold beside the 50 ps uncertainty, and
+  at BC the path has 82 ps against 105 ps required. The repair after global routing left 5 ps on
+  this path, and detailed routing took about 28 ps off it, because the routed nets are shorter
+  than the global route estimated.
+- A third attempt repaired from the same clock tree with ``HOLD_MARGIN_GRT=30``. It found 6,271
+  endpoints below the margin and after 3,180 iterations and 6,767 buffers had reached +15.2 ps,
+  still climbing by about a picosecond per thousand iterations, so it was stopped. A margin of
+  30 ps applied to these macro pins alone, a hold repair on the extracted parasitics of the
+  detailed route, or delay cells placed on the staging write data in the RTL are the ways we see
+  to close it. None was run.
 
 Gate-level simulation
 ---------------------

@@ -826,36 +826,28 @@ its connection's window has room. Traffic to the other nodes slows as well, and 
 Power
 -----
 
-Idle power is 14.1 % of loaded power against the 10 % target (``make power`` on ``097d4ee``,
-38.42 mW at load, 5.41 mW idle, 90,306 of 90,312 registers with simulated activity). The standard
-cells alone take 2.19 mW at idle there (5.7 % of load), and without the leakage of the macros
-asleep idle is 2.32 mW (6.0 %). The RTL has changed since in ``ck_csr`` (``1650040``,
-``a9ceaac``, ``c0b47dc``), ``ck_eject`` (``1650040``) and ``ck_inject`` (``87b1f66``,
-``c1897aa``). The same ratio came from ``b054d32``, before the AXI read port registers.
-
-The figures below are from the run on ``78cd2ad``, the RTL before the registered switch bid of
-``ck_swalloc``, which gave 14.2 % (38.18 mW at load, 5.41 mW idle). The same run on ``e6c1a5d``
-gave the same figures to within 0.01 mW.
-
-99.9 % of flops are gated at idle and 89,714 of 89,720 registers carry simulated activity. Idle
-power is nearly all leakage. The 25 fake SRAM macros leak 3.22 mW whatever their state, 8.4 % of
+Idle power is 14.1 % of loaded power against the 10 % target (``make power`` on ``fa7465c``,
+whose RTL is that of the present design: 38.99 mW at load, 5.51 mW idle, 90,480 of 90,488
+registers with simulated activity). 99.9 % of flops are gated at idle (90,359 of 90,463). Idle
+power is nearly all leakage. The 25 fake SRAM macros leak 3.22 mW whatever their state, 8.3 % of
 load power on their own, so the target cannot be met in OpenSTA's model with this number of
-macros. The standard cells alone take 2.19 mW at idle (5.7 % of load), and without the leakage
-of the 24 macros asleep over the whole idle window idle is 2.32 mW (6.1 %).
+macros. The standard cells alone take 2.29 mW at idle (5.9 % of load), and without the leakage
+of the 24 macros asleep over the whole idle window idle is 2.42 mW (6.2 %). The same ratio came
+from ``097d4ee`` (38.42 mW and 5.41 mW), ``b054d32`` and, at 14.2 %, ``78cd2ad``.
 
 The largest idle contributors are:
 
 - the 16 input buffer macros (2.06 mW)
 - the 6 replay macros (0.77 mW)
+- the logic of the send side's credit counters in ``ck_inject`` (0.33 mW, of which 0.004 mW is
+  leakage, so OpenSTA finds it switching at idle, and why was not traced)
 - the 2 staging macros of ``ck_inject`` (0.26 mW)
-- the logic of the send side's credit counters (0.25 mW, of which 0.004 mW is leakage, so
-  OpenSTA finds it switching at idle, and why was not traced)
 - the input buffers' logic (0.24 mW, mostly leakage)
 
 We note the following about the figures and the model:
 
-- The load figure rose from 27.58 mW on ``a5e1f08`` to 38.18 mW because ``syn/power.tcl`` now
-  gives the whole clock network zero slew. Before, OpenSTA capped each clock pin's toggle rate at
+- The load figure rose from 27.58 mW on ``a5e1f08`` to 38.18 mW on ``78cd2ad`` because
+  ``syn/power.tcl`` now gives the whole clock network zero slew. Before, OpenSTA capped each clock pin's toggle rate at
   one per slew, and an unbuffered clock gate output with a slew of several ns counted its flops
   at a third of the clock rate or less. The sequential group at load is 16.92 mW, of which
   ``ck_inject`` takes 6.76 mW and the link units 2.37 mW. The ratio fell from 23.5 % to 14.2 %

@@ -106,7 +106,7 @@ given under CI time and build options in Measurements and investigations.
 ## Measured results
 
 Each figure is given with the commit it was measured on. The rows of `make test` pass in the
-`.ci/run` of `fa40e06`, whose RTL is that of this release. The torus rows were measured on
+`.ci/run` of `c3a283e`, whose RTL is that of the present design. The torus rows were measured on
 `1650040` and were not rerun. The RTL has changed since in `ck_csr` (ID register `a9ceaac`,
 two-stage read `c0b47dc`) and `ck_inject` (staging write gate `87b1f66`, R beat load `c1897aa`).
 Earlier figures and the runs behind each row are in Measurements and investigations.
@@ -132,25 +132,24 @@ Earlier figures and the runs behind each row are in Measurements and investigati
 | 4 x 4 x 2 routers and links alone, host ports at line rate | none set | 58.8 % (seed 12) | `1650040` | `net_432_load_12` |
 | routers and links alone with ideal single-channel host ends | none set | 52.2 % (mean of three seeds) | `1650040` | `net_432_axi_b128_load_<seed>` |
 | throughput loss with one flit error per 100,000 on every link | at most 5 % | none (1.3 % gain) | `1650040` | `torus_432_load_errors` (`make torus`) |
-| setup slack at 2,777 ps, slow corner, before placement | at least 0 | +491.0 ps | `097d4ee` | `make synth` |
-| idle power over power under load | at most 10 % | 14.1 % | `097d4ee` | `make power` |
-| idle power of the standard cells alone over power under load | none set | 5.7 % | `097d4ee` | `make power` |
-| idle power without the leakage of sleeping macros over load | none set | 6.0 % | `097d4ee` | `make power` |
-| RTL line coverage, every bench but the torus | 90 % | 98.2 % | `fe538fb` | `make coverage` |
-| RTL branch coverage, every bench but the torus | 90 % | 98.0 % | `fe538fb` | `make coverage` |
-| test plan cover points hit | all | 84 of 84 | `fe538fb` | `make coverage` |
+| setup slack at 2,777 ps, slow corner, before placement | at least 0 | +408.4 ps | `fa7465c` | `make synth` |
+| idle power over power under load | at most 10 % | 14.1 % (5.51 mW idle, 38.99 mW load) | `fa7465c` | `make power` |
+| idle power of the standard cells alone over power under load | none set | 5.9 % | `fa7465c` | `make power` |
+| idle power without the leakage of sleeping macros over load, outside OpenSTA's model | none set | 6.2 % | `fa7465c` | `make power` |
+| RTL line coverage, every bench but the torus | 90 % | 98.2 % (2,985 of 3,040) | `c3a283e` | `make coverage` |
+| RTL branch coverage, every bench but the torus | 90 % | 98.2 % (1,062 of 1,082) | `c3a283e` | `make coverage` |
+| test plan cover points hit | all | 89 of 89 | `c3a283e` | `make coverage` |
 | `.ci/run`, clean clone, two cores | aimed at 30 min, within 120 min | 62 min | `8edb507` | `.ci/run` |
-| `.ci/run`, clean clone, eight cores | none set | 27 min | `fa40e06` | `.ci/run` |
+| `.ci/run`, clean clone, four jobs (`JOBS=4`) beside two layouts | none set | 22 min, 404 passed, 0 failed | `c3a283e` | `.ci/run` |
 
-The cover point `c_drop_two_or_more` was added after `fe538fb`, so the plan now has 85 points.
-The two-core run of `8edb507` had 369 rows, and the run of `fa40e06` had the 385 rows of this
-release. Accepted load under adversarial patterns is given under Accepted load per pattern in the
+The two-core run of `8edb507` had 369 rows, and the run of `c3a283e` had the 404 rows of the
+present design. Accepted load under adversarial patterns is given under Accepted load per pattern in the
 test plan.
 
 ## Layout
 
 `make pnr` lays out each unit alone from one configuration (`syn/pnr.mk`) and one SDC
-(`syn/constraints.sdc`), on ASAP7 at the WC and BC corners and 2,777 ps. The block has 705,506
+(`syn/constraints.sdc`), on ASAP7 at the WC and BC corners and 2,777 ps. The block has 707,131
 cells after `make synth`, so it is not laid out whole. `ck_inject`, `ck_eject`, `ck_vcalloc` and
 `ck_csr` are past 40,000 cells and are laid out at reduced sizes through the tops of
 `syn/pnr_reduced.sv`, and the other units at full size.
@@ -162,21 +161,20 @@ ideal edge under both. Slack is in picoseconds.
 
 | unit | on | RTL since | constraints | settings | cells | setup WC / BC | hold WC / BC | result |
 |---|---|---|---|---|---|---|---|---|
-| `ck_pwr` | `c5dd21a` | unchanged | earlier | default | 1,769 | +459 / +922 | +7.5 / +2.6 | pass |
-| `ck_obuf` | before `6fd34c9` | unchanged | earlier | default | 9,905 | +386 / +1,082 | +11 / +2.9 | pass |
+| `ck_pwr` | `fa7465c` | unchanged | present | default | 1,769 | +628.2 / +1,008.5 | +7.5 / +2.6 | pass |
+| `ck_obuf` | `fa7465c` | unchanged | present | default | 9,906 | +389.9 / +1,170.5 | +29.4 / +3.1 | pass |
 | `ck_xbar` | `58b7a99` | unchanged | ideal edge | `CORE_UTIL=12` | 16,272 | +447 / +873 | +183 / +112 | pass |
-| `ck_link` | `097d4ee` | unchanged | earlier | `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25` | 17,492 | +765.5 / +1,034.9 | +43.4 / +0.8 | pass |
+| `ck_link` | `fa7465c` | unchanged | present | `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25` | 17,492 | +1,061.0 / +1,201.2 | +43.4 / +0.8 | pass |
 | `ck_ibuf` | `e681407` | unchanged | earlier | `CORE_UTIL=35 HOLD_MARGIN_GRT=25` | 20,077 | +89.9 / +718.0 | +27.5 / +5.1 | pass |
-| `ck_swalloc` | `b054d32` | unchanged | earlier | default | 28,677 | -21.4 / +675.4 | +17.2 / +2.5 | fails setup |
-| `ck_vcalloc_reduced` | `3c58291` | unchanged | earlier | `SYNTH_HIERARCHICAL=0` | 10,615 | +702 / +1,038 | +17 / +2.4 | pass |
+| `ck_swalloc` | `fa7465c` | unchanged | present | default | 31,627 | +7.1 / +710.8 | +18.3 / +2.5 | pass |
+| `ck_vcalloc_reduced` | `fa7465c` | unchanged | present | `SYNTH_HIERARCHICAL=0` | 10,615 | +775.4 / +1,101.1 | +17.2 / +2.4 | pass |
 | `ck_csr_reduced` | `ae49be4` | unchanged | present | `CORE_UTIL=30 PLACE_DENS=0.40 HOLD_MARGIN_GRT=25` | 38,777 | +630.7 / +1,333.9 | +57.4 / +15.6 | pass |
 | `ck_eject_reduced` | `b054d32` | changed (`1650040`) | earlier | `HOLD_MARGIN_GRT=25` | 50,686 | +620.7 / +976.6 | +40.3 / +6.3 | pass |
-| `ck_inject_reduced` | `6f9948c` | changed (`87b1f66`, `c1897aa`) | earlier | `CORE_UTIL=25 PLACE_DENS=0.40 HOLD_BUFFERS=50 HOLD_MARGIN_GRT=-1000` | 48,222 | +63.1 / +748.5 | -192.9 / -143.9 | fails hold |
+| `ck_inject_reduced` | `fa7465c` | unchanged | present | `CORE_UTIL=30 PLACE_DENS=0.45` | 42,683 | +138.9 / +1,100.5 | +14.6 / -22.8 | fails hold at BC |
 
 A pass means every net routed, no DRC violation and no negative slack at either corner. The
-`ck_swalloc` cells are those after synthesis. `HOLD_BUFFERS` has since been taken out of
-`syn/pnr.mk`. The reduced tops, each run's command and run time, and the later runs of
-`ck_swalloc` and `ck_inject_reduced` are under Layout in Implementation and test flow.
+reduced tops, each run's command and run time, and the earlier runs are under Layout in
+Implementation and test flow.
 
 ## Gate-level simulation
 
@@ -234,8 +232,8 @@ A section named below is one of Measurements and investigations unless another d
 - The torus accepts 47.5 % of bisection capacity against 55 % (`torus_432_load`, `make torus`),
   because one AXI channel per node caps even ideal host ends at 52.2 % and the staging buffer
   holds the full node near 49 % (see Ceiling with ideal host ends and What caps the full node).
-- Idle power is 14.1 % of loaded power against 10 % (`make power`), because the 25 fake SRAM
-  macros leak 3.22 mW whatever their state (see Power).
+- Idle power is 14.1 % of loaded power against 10 % (`make power` on `fa7465c`), because the 25
+  fake SRAM macros leak 3.22 mW whatever their state (see Power).
 - `ck_swalloc` fails setup at WC by 21.4 ps under the earlier constraints (`make pnr`), and its
   run with the present constraints has no figures after global routing (see Layout results in
   Implementation and test flow). Release 1.0 is not named until every unit passes.
