@@ -171,7 +171,7 @@ Results
 ~~~~~~~
 
 The runs below were made with the present constraints on ``fa7465c``, whose RTL of each unit is
-that of release 1.0. Cells are counted without fill, tap and decap cells, with hold buffers, and
+that of the present design. The reduced tops are described under Reduced sizes. Cells are counted without fill, tap and decap cells, with hold buffers, and
 the area includes the macros. Slack is in picoseconds, from the extracted layout.
 
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
@@ -180,7 +180,13 @@ unit          cells   area um2  util    setup WC  hold WC  setup BC  hold BC  ro
 ck_pwr         1,769     219.3  44.3 %     628.2      7.5    1008.5      2.6  routed, 0 DRC      pass
 ck_link       17,492   3,981.0  28.0 %    1061.0     43.4    1201.2      0.8  routed, 0 DRC      pass
 ck_swalloc    31,627   3,337.6  43.1 %       7.1     18.3     710.8      2.5  routed, 0 DRC      pass
+ck_obuf        9,906   1,315.0  45.5 %     389.9     29.4    1170.5      3.1  routed, 0 DRC      pass
+ck_vcalloc_r  10,615   1,110.2  42.0 %     775.4     17.2    1101.1      2.4  routed, 0 DRC      pass
+ck_inject_r   42,683   8,765.9  31.5 %     138.9     14.6    1100.5    -22.8  routed, 0 DRC      fail
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
+
+``ck_vcalloc_r`` and ``ck_inject_r`` stand for ``ck_vcalloc_reduced`` and ``ck_inject_reduced``,
+and the ``ck_inject_r`` cell count leaves out its two macros.
 
 The commands and run times, from the start of synthesis to the end of the report, were:
 
@@ -191,7 +197,14 @@ ck_pwr        ``make pnr UNIT=ck_pwr NUM_CORES=2``                              
 ck_link       ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``        66 min
               ``HOLD_MARGIN_GRT=25``
 ck_swalloc    ``make pnr UNIT=ck_swalloc NUM_CORES=3``                                  99 min
+ck_obuf       ``make pnr UNIT=ck_obuf NUM_CORES=2``                                     33 min
+ck_vcalloc_r  ``make pnr UNIT=ck_vcalloc_reduced NUM_CORES=2 SYNTH_HIERARCHICAL=0``     26 min
+ck_inject_r   ``make pnr UNIT=ck_inject_reduced NUM_CORES=3 CORE_UTIL=30``              73 min
+              ``PLACE_DENS=0.45``
 ============  ========================================================================  ========
+
+The detailed routing of ``ck_obuf`` was stopped once and started again from its global route, and
+its run time leaves out the pause. ``ck_inject_reduced`` is described at the end of Reduced sizes.
 
 - ``ck_swalloc`` meets setup at WC by 7.1 ps. The repair after clock tree synthesis added 191 hold
   buffers, and detailed routing took 64 minutes and seven iterations (13,826 violations after the
@@ -517,6 +530,8 @@ ck_vcalloc_reduced  ``vcalloc_reduced_random``      input port 0 driven as an in
 ``ck_vcalloc_reduced`` keeps the default configuration. It is simulated as a top of its own
 (``dv/router_alloc/ck_vcalloc_reduced_tb.sv``) rather than through a unit bench file list.
 
+The runs of ``ck_vcalloc_reduced``, ``ck_inject_reduced`` and ``ck_eject_reduced`` with the present
+constraints on ``fa7465c`` are given under Results above. The table below keeps the earlier runs.
 Cells and area are counted as in the table of full-size units above, and slack is in
 picoseconds. The ``ck_csr_reduced`` run (``ae49be4``) used the present constraints and the
 other runs the earlier ones. The RTL of ``ck_vcalloc`` and ``ck_csr`` is unchanged since their
