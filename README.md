@@ -180,7 +180,9 @@ Implementation and test flow.
 
 `make gate-test` runs the two-node test `single` (8 KB each way) once per unit, with the unit's
 netlist from the layout flow's synthesis in place of its RTL in both nodes. Every run that
-passed ended with TEST PASSED after 1,958 cycles. Build and run are wall-clock times.
+passed ended with TEST PASSED, after 1,958 cycles with the netlists of `b054d32` and `fe538fb`
+and 1,951 with those of `fa7465c`, whose other units read registers with a wait state. Build
+and run are wall-clock times.
 
 | unit | netlist of | RTL since | cells | instances per node | build | run | result |
 |---|---|---|---|---|---|---|---|
@@ -192,8 +194,8 @@ passed ended with TEST PASSED after 1,958 cycles. Build and run are wall-clock t
 | `ck_link` | `fe538fb` | unchanged | 12,389 | 6 of 6 | 827 s | 3 s | pass |
 | `ck_csr` | `b054d32` | changed (`1650040`, `a9ceaac`, `c0b47dc`) | 50,643 | 1 of 1 | 1,819 s | 15 s | pass |
 | `ck_vcalloc` | `b054d32` | unchanged | 79,371 | 1 of 1 | 540 s | 5 s | pass |
-| `ck_eject` | `b054d32` | changed (`1650040`) | 111,073 | 1 of 1 | 803 s | 4 s | pass |
-| `ck_inject` | `c689e55` | changed (`87b1f66`, `c1897aa`) | 160,830 | 1 of 1 | 1,645 s | 4 s | pass |
+| `ck_eject` | `fa7465c` | unchanged | 110,413 | 1 of 1 | 398 s | 3 s | pass |
+| `ck_inject` | `fa7465c` | unchanged | 161,746 | 1 of 1 | 1,719 s | 6 s | pass |
 
 `make gate-reset` passes on the netlist of the whole block from `make synth` of `097d4ee`
 (705,506 cells, 25 macro models) in Icarus. Every control output of `ck_icn` is known from the
@@ -234,15 +236,16 @@ A section named below is one of Measurements and investigations unless another d
   holds the full node near 49 % (see Ceiling with ideal host ends and What caps the full node).
 - Idle power is 14.1 % of loaded power against 10 % (`make power` on `fa7465c`), because the 25
   fake SRAM macros leak 3.22 mW whatever their state (see Power).
-- `ck_swalloc` fails setup at WC by 21.4 ps under the earlier constraints (`make pnr`), and its
-  run with the present constraints has no figures after global routing (see Layout results in
-  Implementation and test flow). Release 1.0 is not named until every unit passes.
-- `ck_inject_reduced` fails hold by 192.9 ps under the earlier constraints (`make pnr`), and its
-  run on `c1897aa` with the present constraints has no figures after global routing (see Reduced
-  sizes in Implementation and test flow).
-- The layouts of `ck_pwr`, `ck_obuf`, `ck_link`, `ck_ibuf`, `ck_vcalloc_reduced` and
-  `ck_eject_reduced` were made with the earlier constraints and not rerun, and `ck_eject` has
-  changed since its layout (see Layout in Implementation and test flow).
+- `ck_inject_reduced` fails hold at BC by 22.8 ps (`make pnr` on `fa7465c`), at the write data
+  pins of a staging macro, whose 50 ps hold time the repair before detailed routing covers with
+  too little margin, and a repair to a 30 ps margin did not converge. So not every unit passes
+  and release 1.0 is not named (see Reduced sizes in Implementation and test flow).
+- `ck_swalloc` meets setup at WC by only 7.1 ps (`make pnr` on `fa7465c`). An equivalent
+  restructure that gains 227 ps on the worst path was not taken, because it would need a new
+  layout (see Results under Layout in Implementation and test flow).
+- The layouts of `ck_ibuf` and `ck_eject_reduced` were made with the earlier constraints, and
+  `ck_eject` has changed since its layout. `ck_xbar` has no flops and keeps the ideal edge (see
+  Layout in Implementation and test flow).
 - The gate-level netlists of `ck_csr`, `ck_eject` and `ck_inject` and the `gate-reset` netlist
   predate the units' last RTL changes (`make gate`, see Gate-level simulation in Implementation
   and test flow).
