@@ -181,8 +181,8 @@ Implementation and test flow.
 `make gate-test` runs the two-node test `single` (8 KB each way) once per unit, with the unit's
 netlist from the layout flow's synthesis in place of its RTL in both nodes. Every run that
 passed ended with TEST PASSED, after 1,958 cycles with the netlists of `b054d32` and `fe538fb`
-and 1,951 with those of `fa7465c`, whose other units read registers with a wait state. Build
-and run are wall-clock times.
+and 1,951 with those of `fa7465c`, on the RTL of each commit. Build and run are wall-clock
+times.
 
 | unit | netlist of | RTL since | cells | instances per node | build | run | result |
 |---|---|---|---|---|---|---|---|
