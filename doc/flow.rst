@@ -803,15 +803,19 @@ unit            netlist      cells    macros  instances  build            run   
 ``ck_inject``   ``b054d32``  160,695       2  1 of 1     528 s            4 s    pass
 ``ck_inject``   ``c689e55``  160,830       2  1 of 1     1,645 s          4 s    pass
 ``ck_link``     ``fe538fb``   12,389       1  6 of 6     827 s            3 s    pass
+``ck_inject``   ``fa7465c``  161,746       2  1 of 1     1,719 s          6 s    pass
+``ck_eject``    ``fa7465c``  110,413       1  1 of 1     398 s            3 s    pass
 ==============  ===========  =======  ======  =========  ===============  =====  ====================
 
-The RTL of ``ck_link`` is unchanged since ``fe538fb``. Since ``b054d32`` the RTL has changed in
-``ck_csr`` (``1650040``, ``a9ceaac`` and ``c0b47dc``) and in ``ck_eject`` (``1650040``), and
-since ``c689e55`` in ``ck_inject`` (``87b1f66`` and ``c1897aa``). The other units are unchanged
-since ``b054d32``, apart from the assertions of ``ck_xbar``.
+The RTL of ``ck_link`` is unchanged since ``fe538fb``, and that of ``ck_inject`` and ``ck_eject``
+since ``fa7465c``. Since ``b054d32`` the RTL has changed in ``ck_csr`` (``1650040``, ``a9ceaac``
+and ``c0b47dc``). The other units are unchanged since ``b054d32``, apart from the assertions of
+``ck_xbar``. The rows of ``fa7465c`` were run with ``make gate-test GATE_UNIT="ck_inject
+ck_eject"``, the ``ck_eject`` build a second time after the first was stopped for memory.
 
-- Every run that passed ends with ``TEST PASSED`` after 1,958 cycles (20 us), with both messages
-  finished and no model error.
+- Every run that passed ends with ``TEST PASSED`` and no model error, with both messages
+  finished, after 1,958 cycles (20 us) on the netlists of ``b054d32`` and ``fe538fb`` and after
+  1,951 cycles on those of ``fa7465c``.
 - Verilation took 316 s (``ck_obuf``) to 1,168 s (``ck_csr``) of each build and the C++ compile
   178 s (``ck_vcalloc``) to 658 s (``ck_link``). The ``ck_eject`` build needed 3.5 GB. The first
   ``ck_link`` build was stopped at its limit in the C++ compile, and the same build passed in
