@@ -886,10 +886,13 @@ The same run on ``52d7097``, with the same options but without the three reduced
 commands, fetch and stage payload, ``ck_pkg`` and the assertions of ``ck_xbar``), and the suite
 has grown to 385 rows. Before these options a run on ``e17ea2c`` took 131 minutes.
 
-On eight cores a clean clone took 27 minutes (1,607 s, 385 passed, 0 failed) on ``fa40e06``,
-whose RTL is that of this release, and 10 minutes (591 s) on ``fe538fb``. The torus bench runs
-about 610 cycles per second on 3 x 3 x 1 (``torus_331_random``) and 103 on 4 x 4 x 2 (``make
-torus``).
+On ``c3a283e``, whose RTL is that of the present design, a clean clone with ``JOBS=4`` took 22
+minutes (1,322 s, 404 passed, 0 failed) beside two layouts. The work was builds 1,762 s, tests
+1,367 s, lint, elab and proofs 1,628 s and planted faults 509 s of held cores. On eight cores a
+clean clone took 27 minutes (1,607 s, 385 passed) on ``fa40e06`` and 10 minutes (591 s) on
+``fe538fb``. The work of ``c3a283e`` spread over two cores would take at least 44 minutes, and
+``.ci/run`` was not run on two cores on it. The torus bench runs about 610 cycles per second on
+3 x 3 x 1 (``torus_331_random``) and 103 on 4 x 4 x 2 (``make torus``).
 
 Before these build options, the work of ``.ci/run`` was cut as below on ``e6c1a5d``. Each
 change was measured in CPU seconds on the item it targets.
