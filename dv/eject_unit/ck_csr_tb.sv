@@ -229,6 +229,15 @@ module ck_csr_tb;
     end
   endtask
 
+  // Edges from the release until PREADY, at most 20
+  task automatic edges_to_ready(output int edges);
+    edges = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while (!apb_rsp.pready && edges < 20);
+  endtask
+
   // A read offered in reset, released after hold edges. It must not complete in reset, must
   // complete within RELEASE_LIMIT edges of the release, and must return the reset value.
   task automatic held_read(input logic [15:0] addr, input int hold, input string when);
@@ -246,11 +255,7 @@ module ck_csr_tb;
       if (apb_rsp.pready) fail($sformatf("%s: PREADY in reset at %h", when, addr));
     end
     rst_n <= 1'b1;
-    edges = 0;
-    do begin
-      @(posedge clk);
-      edges++;
-    end while (!apb_rsp.pready && edges < 20);
+    edges_to_ready(edges);
     if (!apb_rsp.pready) fail($sformatf("%s: read at %h never completed", when, addr));
     else if (edges > RELEASE_LIMIT)
       fail($sformatf("%s: read at %h completed %0d edges after the release", when, addr, edges));
@@ -519,12 +524,9 @@ module ck_csr_tb;
           if (apb_rsp.pready) fail($sformatf("reset %0d/%0d: PREADY in reset", write, at));
         end
         rst_n <= 1'b1;
-        edges = 0;
-        do begin
-          @(posedge clk);
-          edges++;
-        end while (!apb_rsp.pready && edges < 20);
-        if (edges > 6) fail($sformatf("reset %0d/%0d: completed %0d edges after", write, at, edges));
+        edges_to_ready(edges);
+        if (edges > RELEASE_LIMIT)
+          fail($sformatf("reset %0d/%0d: completed %0d edges after", write, at, edges));
         if (apb_rsp.pslverr) fail($sformatf("reset %0d/%0d: pslverr", write, at));
         if (!write && apb_rsp.prdata !== 32'h0)
           fail($sformatf("reset %0d/%0d: read %h, reset value 0", write, at, apb_rsp.prdata));
