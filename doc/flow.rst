@@ -441,8 +441,7 @@ on a path from ``cmd_req`` to ``cmd_rsp``). The worst path of the block runs ins
 ``ck_inject``, from its command queue (``head_cmd``) to a message FIFO of its fetch stage, as on
 ``097d4ee`` (+491.0 ps, 705,506 cells). On ``b054d32``, before the AXI read port registers, it
 started in ``ck_csr`` and ended at an AXI output through ``ck_inject``, at +352.3 ps. The RTL of
-``fa7465c`` is that of the present design, except for the release number that the ID register
-reads.
+``fa7465c`` is that of the present design.
 
 Reduced sizes
 ~~~~~~~~~~~~~
