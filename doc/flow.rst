@@ -182,11 +182,12 @@ ck_link       17,492   3,981.0  28.0 %    1061.0     43.4    1201.2      0.8  ro
 ck_swalloc    31,627   3,337.6  43.1 %       7.1     18.3     710.8      2.5  routed, 0 DRC      pass
 ck_obuf        9,906   1,315.0  45.5 %     389.9     29.4    1170.5      3.1  routed, 0 DRC      pass
 ck_vcalloc_r  10,615   1,110.2  42.0 %     775.4     17.2    1101.1      2.4  routed, 0 DRC      pass
+ck_eject_r    50,317   7,600.5  46.6 %     497.3     42.7    1134.6      1.9  routed, 0 DRC      pass
 ck_inject_r   42,683   8,765.9  31.5 %     138.9     14.6    1100.5    -22.8  routed, 0 DRC      fail
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
-``ck_vcalloc_r`` and ``ck_inject_r`` stand for ``ck_vcalloc_reduced`` and ``ck_inject_reduced``,
-and the ``ck_inject_r`` cell count leaves out its two macros.
+``ck_vcalloc_r``, ``ck_eject_r`` and ``ck_inject_r`` stand for the reduced tops, and the cell
+counts of the last two leave out their macros.
 
 The commands and run times, from the start of synthesis to the end of the report, were:
 
@@ -199,12 +200,17 @@ ck_link       ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``
 ck_swalloc    ``make pnr UNIT=ck_swalloc NUM_CORES=3``                                  99 min
 ck_obuf       ``make pnr UNIT=ck_obuf NUM_CORES=2``                                     33 min
 ck_vcalloc_r  ``make pnr UNIT=ck_vcalloc_reduced NUM_CORES=2 SYNTH_HIERARCHICAL=0``     26 min
+ck_eject_r    ``make pnr UNIT=ck_eject_reduced NUM_CORES=2 HOLD_MARGIN_GRT=25``         88 min
 ck_inject_r   ``make pnr UNIT=ck_inject_reduced NUM_CORES=3 CORE_UTIL=30``              73 min
               ``PLACE_DENS=0.45``
 ============  ========================================================================  ========
 
 The detailed routing of ``ck_obuf`` was stopped once and started again from its global route, and
-its run time leaves out the pause. ``ck_inject_reduced`` is described at the end of Reduced sizes.
+its run time leaves out the pause. ``ck_eject_reduced`` ran to global routing on two cores and
+was routed on three, and its run time leaves out the wait between. Its repair to 25 ps after
+global routing added 6,720 buffers in 16 minutes, and detailed routing took 35 minutes and five
+iterations (8,933 violations after the first, then 789, 399, 5 and none), with a peak of
+13.9 GB. The worst hold endpoint at BC is at +1.9 ps. ``ck_inject_reduced`` is described at the end of Reduced sizes.
 
 - ``ck_swalloc`` meets setup at WC by 7.1 ps. The repair after clock tree synthesis added 191 hold
   buffers, and detailed routing took 64 minutes and seven iterations (13,826 violations after the
@@ -804,13 +810,13 @@ unit            netlist      cells    macros  instances  build            run   
 ``ck_link``     ``fe538fb``   12,389       1  6 of 6     827 s            3 s    pass
 ``ck_inject``   ``fa7465c``  161,746       2  1 of 1     1,719 s          6 s    pass
 ``ck_eject``    ``fa7465c``  110,413       1  1 of 1     398 s            3 s    pass
+``ck_csr``      ``fa7465c``   48,530       0  1 of 1     240 s            3 s    pass
 ==============  ===========  =======  ======  =========  ===============  =====  ====================
 
-The RTL of ``ck_link`` is unchanged since ``fe538fb``, and that of ``ck_inject`` and ``ck_eject``
-since ``fa7465c``. Since ``b054d32`` the RTL has changed in ``ck_csr`` (``1650040``, ``a9ceaac``
-and ``c0b47dc``). The other units are unchanged since ``b054d32``, apart from the assertions of
-``ck_xbar``. The rows of ``fa7465c`` were run with ``make gate-test GATE_UNIT="ck_inject
-ck_eject"``, the ``ck_eject`` build a second time after the first was stopped for memory.
+The RTL of ``ck_link`` is unchanged since ``fe538fb``, and that of ``ck_inject``, ``ck_eject``
+and ``ck_csr`` since ``fa7465c``. The other units are unchanged since ``b054d32``, apart from the
+assertions of ``ck_xbar``. The rows of ``fa7465c`` were run with ``make gate-test
+GATE_UNIT=...``, the ``ck_eject`` build a second time after the first was stopped for memory.
 
 - Every run that passed ends with ``TEST PASSED`` and no model error, with both messages
   finished, after 1,958 cycles (20 us) on the netlists of ``b054d32`` and ``fe538fb`` and after

@@ -169,7 +169,7 @@ ideal edge under both. Slack is in picoseconds.
 | `ck_swalloc` | `fa7465c` | unchanged | present | default | 31,627 | +7.1 / +710.8 | +18.3 / +2.5 | pass |
 | `ck_vcalloc_reduced` | `fa7465c` | unchanged | present | `SYNTH_HIERARCHICAL=0` | 10,615 | +775.4 / +1,101.1 | +17.2 / +2.4 | pass |
 | `ck_csr_reduced` | `ae49be4` | unchanged | present | `CORE_UTIL=30 PLACE_DENS=0.40 HOLD_MARGIN_GRT=25` | 38,777 | +630.7 / +1,333.9 | +57.4 / +15.6 | pass |
-| `ck_eject_reduced` | `b054d32` | changed (`1650040`) | earlier | `HOLD_MARGIN_GRT=25` | 50,686 | +620.7 / +976.6 | +40.3 / +6.3 | pass |
+| `ck_eject_reduced` | `fa7465c` | unchanged | present | `HOLD_MARGIN_GRT=25` | 50,317 | +497.3 / +1,134.6 | +42.7 / +1.9 | pass |
 | `ck_inject_reduced` | `fa7465c` | unchanged | present | `CORE_UTIL=30 PLACE_DENS=0.45` | 42,683 | +138.9 / +1,100.5 | +14.6 / -22.8 | fails hold at BC |
 
 A pass means every net routed, no DRC violation and no negative slack at either corner. The
@@ -192,7 +192,7 @@ times.
 | `ck_swalloc` | `b054d32` | unchanged | 28,677 | 1 of 1 | 1,474 s | 13 s | pass |
 | `ck_ibuf` | `b054d32` | unchanged | 15,374 | 1 of 8 | 1,304 s | 13 s | pass |
 | `ck_link` | `fe538fb` | unchanged | 12,389 | 6 of 6 | 827 s | 3 s | pass |
-| `ck_csr` | `b054d32` | changed (`1650040`, `a9ceaac`, `c0b47dc`) | 50,643 | 1 of 1 | 1,819 s | 15 s | pass |
+| `ck_csr` | `fa7465c` | unchanged | 48,530 | 1 of 1 | 240 s | 3 s | pass |
 | `ck_vcalloc` | `b054d32` | unchanged | 79,371 | 1 of 1 | 540 s | 5 s | pass |
 | `ck_eject` | `fa7465c` | unchanged | 110,413 | 1 of 1 | 398 s | 3 s | pass |
 | `ck_inject` | `fa7465c` | unchanged | 161,746 | 1 of 1 | 1,719 s | 6 s | pass |
@@ -243,12 +243,11 @@ A section named below is one of Measurements and investigations unless another d
 - `ck_swalloc` meets setup at WC by only 7.1 ps (`make pnr` on `fa7465c`). An equivalent
   restructure that gains 227 ps on the worst path was not taken, because it would need a new
   layout (see Results under Layout in Implementation and test flow).
-- The layouts of `ck_ibuf` and `ck_eject_reduced` were made with the earlier constraints, and
-  `ck_eject` has changed since its layout. `ck_xbar` has no flops and keeps the ideal edge (see
-  Layout in Implementation and test flow).
-- The gate-level netlists of `ck_csr`, `ck_eject` and `ck_inject` and the `gate-reset` netlist
-  predate the units' last RTL changes (`make gate`, see Gate-level simulation in Implementation
-  and test flow).
+- The layout of `ck_ibuf` was made with the earlier constraints. `ck_xbar` has no flops and
+  keeps the ideal edge (see Layout in Implementation and test flow).
+- The `gate-reset` netlist is that of `097d4ee`, which predates the last RTL changes of
+  `ck_csr`, `ck_eject` and `ck_inject` (`make gate-reset`, see Gate-level simulation in
+  Implementation and test flow).
 - `make gate-test` runs each unit netlist alone, not the whole block, because the block's
   netlist is too slow in both simulators (see Gate-level simulation in Implementation and test
   flow).
