@@ -838,7 +838,8 @@ GATE_UNIT=...``, the ``ck_eject`` build a second time after the first was stoppe
 - An earlier build with a ``ck_link`` netlist and the platform's flop models was stopped after
   75 minutes.
 - ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` of
-  ``097d4ee`` (705,506 cells, 25 macros), and before that passed on ``b054d32`` (706,629 cells).
+  ``fa7465c`` (707,131 cells, 25 macros), whose RTL is that of the present design, in 2 minutes.
+  It passed before on ``097d4ee`` (705,506 cells) and ``b054d32`` (706,629 cells).
   Every control output is known from the first cycle of reset through the 71 cycles checked. On
   ``b054d32`` the target took 25 minutes, of which Icarus took about 18 minutes and 7.8 GB to
   compile the netlist and 7 minutes to load and run its 72 cycles. The block is far too slow in

@@ -197,10 +197,9 @@ times.
 | `ck_eject` | `fa7465c` | unchanged | 110,413 | 1 of 1 | 398 s | 3 s | pass |
 | `ck_inject` | `fa7465c` | unchanged | 161,746 | 1 of 1 | 1,719 s | 6 s | pass |
 
-`make gate-reset` passes on the netlist of the whole block from `make synth` of `097d4ee`
-(705,506 cells, 25 macro models) in Icarus. Every control output of `ck_icn` is known from the
-first cycle of reset through the 71 cycles checked. The RTL has changed since in `ck_csr`,
-`ck_eject` and `ck_inject`.
+`make gate-reset` passes on the netlist of the whole block from `make synth` of `fa7465c`
+(707,131 cells, 25 macro models) in Icarus. Every control output of `ck_icn` is known from the
+first cycle of reset through the 71 cycles checked.
 
 ## Formal proofs
 
@@ -245,9 +244,6 @@ A section named below is one of Measurements and investigations unless another d
   layout (see Results under Layout in Implementation and test flow).
 - The layout of `ck_ibuf` was made with the earlier constraints. `ck_xbar` has no flops and
   keeps the ideal edge (see Layout in Implementation and test flow).
-- The `gate-reset` netlist is that of `097d4ee`, which predates the last RTL changes of
-  `ck_csr`, `ck_eject` and `ck_inject` (`make gate-reset`, see Gate-level simulation in
-  Implementation and test flow).
 - `make gate-test` runs each unit netlist alone, not the whole block, because the block's
   netlist is too slow in both simulators (see Gate-level simulation in Implementation and test
   flow).
