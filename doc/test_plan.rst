@@ -451,10 +451,9 @@ table arrays, one per reset, after a reset alone and after a reset in mid-traffi
 Results
 -------
 
-We measured with ``.ci/run`` on ``fe538fb``, whose ``make coverage MERGE_ONLY=1`` merges the
-data of the test run of every row of ``dv/*/tests.list`` except the torus rows (268 runs). The
-RTL has changed since in ``ck_csr``, ``ck_eject`` and ``ck_inject`` (``1650040``, ``a9ceaac``,
-``c0b47dc``, ``87b1f66`` and ``c1897aa``), and coverage was not measured again.
+We measured with ``.ci/run`` on ``c3a283e``, whose RTL is that of the present design, and whose
+``make coverage MERGE_ONLY=1`` merges the data of the test run of every row of
+``dv/*/tests.list`` except the torus rows (299 runs).
 
 .. list-table::
    :header-rows: 1
@@ -464,17 +463,16 @@ RTL has changed since in ``ck_csr``, ``ck_eject`` and ``ck_inject`` (``1650040``
      - measured
    * - RTL lines
      - 90 %
-     - 98.2 % (2,955 of 3,009)
+     - 98.2 % (2,985 of 3,040)
    * - RTL branches
      - 90 %
-     - 98.0 % (1,039 of 1,060)
+     - 98.2 % (1,062 of 1,082)
    * - cover points hit
      - all
-     - 84 of 84
+     - 89 of 89
 
-The point ``c_drop_two_or_more`` came with the drop count of ``1650040``, after this run, and the
-table above now has 85 points. On ``35d69db`` (264 runs) the same merge gave 98.1 % of lines
-(2,947 of 3,005) and 98.0 % of branches (1,037 of 1,058).
+On ``fe538fb`` (268 runs) the same merge gave 98.2 % of lines (2,955 of 3,009), 98.0 % of
+branches (1,039 of 1,060) and 84 of 84 points.
 
 - ``c_write_decerr`` is hit by ``eject_unit_errors``, which answers one burst with DECERR.
 - An earlier form of one low-power point, LP_REQ sent with a region due, can never be hit,
