@@ -181,13 +181,15 @@ ck_pwr         1,769     219.3  44.3 %     628.2      7.5    1008.5      2.6  ro
 ck_link       17,492   3,981.0  28.0 %    1061.0     43.4    1201.2      0.8  routed, 0 DRC      pass
 ck_swalloc    31,627   3,337.6  43.1 %       7.1     18.3     710.8      2.5  routed, 0 DRC      pass
 ck_obuf        9,906   1,315.0  45.5 %     389.9     29.4    1170.5      3.1  routed, 0 DRC      pass
+ck_ibuf       20,077   7,908.3  36.9 %     210.1     27.5     806.9      5.1  routed, 0 DRC      pass
 ck_vcalloc_r  10,615   1,110.2  42.0 %     775.4     17.2    1101.1      2.4  routed, 0 DRC      pass
 ck_eject_r    50,317   7,600.5  46.6 %     497.3     42.7    1134.6      1.9  routed, 0 DRC      pass
 ck_inject_r   42,683   8,765.9  31.5 %     138.9     14.6    1100.5    -22.8  routed, 0 DRC      fail
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
 ``ck_vcalloc_r``, ``ck_eject_r`` and ``ck_inject_r`` stand for the reduced tops, and the cell
-counts of the last two leave out their macros.
+counts of the last two and of ``ck_ibuf`` leave out their macros. ``ck_xbar`` has no flops, so its
+constraints are the same as before and its run of ``58b7a99`` stands.
 
 The commands and run times, from the start of synthesis to the end of the report, were:
 
@@ -199,13 +201,18 @@ ck_link       ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``
               ``HOLD_MARGIN_GRT=25``
 ck_swalloc    ``make pnr UNIT=ck_swalloc NUM_CORES=3``                                  99 min
 ck_obuf       ``make pnr UNIT=ck_obuf NUM_CORES=2``                                     33 min
+ck_ibuf       ``make pnr UNIT=ck_ibuf NUM_CORES=4 CORE_UTIL=35 HOLD_MARGIN_GRT=25``     30 min
 ck_vcalloc_r  ``make pnr UNIT=ck_vcalloc_reduced NUM_CORES=2 SYNTH_HIERARCHICAL=0``     26 min
 ck_eject_r    ``make pnr UNIT=ck_eject_reduced NUM_CORES=2 HOLD_MARGIN_GRT=25``         88 min
 ck_inject_r   ``make pnr UNIT=ck_inject_reduced NUM_CORES=3 CORE_UTIL=30``              73 min
               ``PLACE_DENS=0.45``
 ============  ========================================================================  ========
 
-The detailed routing of ``ck_obuf`` was stopped once and started again from its global route, and
+``ck_ibuf`` ran to global routing on three cores and was routed on four, and its run time leaves
+out the wait between. The repairs added 1,416 hold buffers after clock tree synthesis and 1,973
+after global routing, and detailed routing took 18 minutes and five iterations (5,254
+violations after the first, then 643, 516, 22 and none), with a peak of 9.2 GB. The detailed
+routing of ``ck_obuf`` was stopped once and started again from its global route, and
 its run time leaves out the pause. ``ck_eject_reduced`` ran to global routing on two cores and
 was routed on three, and its run time leaves out the wait between. Its repair to 25 ps after
 global routing added 6,720 buffers in 16 minutes, and detailed routing took 35 minutes and five

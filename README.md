@@ -165,7 +165,7 @@ ideal edge under both. Slack is in picoseconds.
 | `ck_obuf` | `fa7465c` | unchanged | present | default | 9,906 | +389.9 / +1,170.5 | +29.4 / +3.1 | pass |
 | `ck_xbar` | `58b7a99` | unchanged | ideal edge | `CORE_UTIL=12` | 16,272 | +447 / +873 | +183 / +112 | pass |
 | `ck_link` | `fa7465c` | unchanged | present | `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25` | 17,492 | +1,061.0 / +1,201.2 | +43.4 / +0.8 | pass |
-| `ck_ibuf` | `e681407` | unchanged | earlier | `CORE_UTIL=35 HOLD_MARGIN_GRT=25` | 20,077 | +89.9 / +718.0 | +27.5 / +5.1 | pass |
+| `ck_ibuf` | `fa7465c` | unchanged | present | `CORE_UTIL=35 HOLD_MARGIN_GRT=25` | 20,077 | +210.1 / +806.9 | +27.5 / +5.1 | pass |
 | `ck_swalloc` | `fa7465c` | unchanged | present | default | 31,627 | +7.1 / +710.8 | +18.3 / +2.5 | pass |
 | `ck_vcalloc_reduced` | `fa7465c` | unchanged | present | `SYNTH_HIERARCHICAL=0` | 10,615 | +775.4 / +1,101.1 | +17.2 / +2.4 | pass |
 | `ck_csr_reduced` | `ae49be4` | unchanged | present | `CORE_UTIL=30 PLACE_DENS=0.40 HOLD_MARGIN_GRT=25` | 38,777 | +630.7 / +1,333.9 | +57.4 / +15.6 | pass |
@@ -242,8 +242,6 @@ A section named below is one of Measurements and investigations unless another d
 - `ck_swalloc` meets setup at WC by only 7.1 ps (`make pnr` on `fa7465c`). An equivalent
   restructure that gains 227 ps on the worst path was not taken, because it would need a new
   layout (see Results under Layout in Implementation and test flow).
-- The layout of `ck_ibuf` was made with the earlier constraints. `ck_xbar` has no flops and
-  keeps the ideal edge (see Layout in Implementation and test flow).
 - `make gate-test` runs each unit netlist alone, not the whole block, because the block's
   netlist is too slow in both simulators (see Gate-level simulation in Implementation and test
   flow).
