@@ -451,7 +451,7 @@ table arrays, one per reset, after a reset alone and after a reset in mid-traffi
 Results
 -------
 
-We measured with ``.ci/run`` on ``c3a283e``, whose RTL is that of the present design, and whose
+We measured with ``.ci/run`` on ``728655a``, whose RTL is that of the present design, and whose
 ``make coverage MERGE_ONLY=1`` merges the data of the test run of every row of
 ``dv/*/tests.list`` except the torus rows (299 runs).
 

@@ -106,7 +106,7 @@ given under CI time and build options in Measurements and investigations.
 ## Measured results
 
 Each figure is given with the commit it was measured on. The rows of `make test` pass in the
-`.ci/run` of `c3a283e`, whose RTL is that of the present design. The torus rows were measured on
+`.ci/run` of `728655a`, whose RTL is that of the present design. The torus rows were measured on
 `1650040` and were not rerun. The RTL has changed since in `ck_csr` (ID register `a9ceaac`,
 two-stage read `c0b47dc`) and `ck_inject` (staging write gate `87b1f66`, R beat load `c1897aa`).
 Earlier figures and the runs behind each row are in Measurements and investigations.
@@ -136,13 +136,13 @@ Earlier figures and the runs behind each row are in Measurements and investigati
 | idle power over power under load | at most 10 % | 14.1 % (5.51 mW idle, 38.99 mW load) | `fa7465c` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.9 % | `fa7465c` | `make power` |
 | idle power without the leakage of sleeping macros over load, outside OpenSTA's model | none set | 6.2 % | `fa7465c` | `make power` |
-| RTL line coverage, every bench but the torus | 90 % | 98.2 % (2,985 of 3,040) | `c3a283e` | `make coverage` |
-| RTL branch coverage, every bench but the torus | 90 % | 98.2 % (1,062 of 1,082) | `c3a283e` | `make coverage` |
-| test plan cover points hit | all | 89 of 89 | `c3a283e` | `make coverage` |
+| RTL line coverage, every bench but the torus | 90 % | 98.2 % (2,985 of 3,040) | `728655a` | `make coverage` |
+| RTL branch coverage, every bench but the torus | 90 % | 98.2 % (1,062 of 1,082) | `728655a` | `make coverage` |
+| test plan cover points hit | all | 89 of 89 | `728655a` | `make coverage` |
 | `.ci/run`, clean clone, two cores | aimed at 30 min, within 120 min | 62 min | `8edb507` | `.ci/run` |
-| `.ci/run`, clean clone, four jobs (`JOBS=4`) beside two layouts | none set | 22 min, 404 passed, 0 failed | `c3a283e` | `.ci/run` |
+| `.ci/run`, clean clone, empty HOME, four jobs (`JOBS=4`) beside a layout | none set | 21 min, 404 passed, 0 failed | `728655a` | `.ci/run` |
 
-The two-core run of `8edb507` had 369 rows, and the run of `c3a283e` had the 404 rows of the
+The two-core run of `8edb507` had 369 rows, and the run of `728655a` had the 404 rows of the
 present design. Accepted load under adversarial patterns is given under Accepted load per pattern in the
 test plan.
 
