@@ -419,7 +419,8 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   after the reference flop's clock, through about 30 gates (1,955 ps) to the registered pick
   ``cand_hot``, and no longer to a ``grant`` output. Detailed routing went from 13,826 violations
   to 8 in six iterations over 109 minutes, with a peak of 12.0 GB, and then stopped without a
-  result. This run has no figures after detailed routing.
+  result. This run has no figures after detailed routing. The same unit and settings on
+  ``fa7465c`` routed and passed (see Results above).
 - A restructure of the path from ``req`` to the pick registers, which decodes each VC's ports in
   parallel with the picks, cut its logic delay from 1,562 ps to 1,350 ps in OpenSTA on the unit's
   synthesis netlist (WC, ideal clock). It cost 16 % more cells and 36 ps on the path from ``req``
