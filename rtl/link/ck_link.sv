@@ -93,6 +93,7 @@ module ck_link
   logic           lp_enter;
   logic           lp_exit;
   logic           lp_train_hold;
+  logic           lp_keep;
 
   ck_link_rx #(
       .CFG(CFG)
@@ -131,6 +132,7 @@ module ck_link
       .lp_hold        (lp_train_hold),
       .lp_enter       (lp_enter),
       .lp_exit        (lp_exit),
+      .lp_keep        (lp_keep),
       .state          (state),
       .fresh          (fresh),
       .seen           (seen),
@@ -237,6 +239,7 @@ module ck_link
   ck_link_lp u_lp (
       .clk       (core_clk),
       .rst_n     (rst_n),
+      .enable    (enable),
       .link_state(state),
       .link_idle (link_idle),
       .region_due(region_due),
@@ -260,6 +263,7 @@ module ck_link
       .tx_empty  (tx_empty),
       .train_hold(lp_train_hold),
       .enter_low (lp_enter),
+      .keep_low  (lp_keep),
       .exit_low  (lp_exit),
       .asleep    (lp_asleep)
   );

@@ -5,6 +5,7 @@ module ck_link_lp
 (
     input  logic             clk,
     input  logic             rst_n,
+    input  logic             enable,
     input  ck_link_state_e   link_state,
     input  logic             link_idle,   // nothing owed, nothing open, nothing offered
     input  logic             region_due,  // ACK or credit change not yet sent
@@ -33,6 +34,7 @@ module ck_link_lp
     // BRING-UP
     output logic             train_hold,  // lock loss belongs to the handshake
     output logic             enter_low,   // UP to LOW at the next edge
+    output logic             keep_low,    // lp_req held, the link may not go down
     output logic             exit_low,    // LOW to TRAIN at the next edge
     output logic             asleep       // in low power with no cause to wake
 );
@@ -119,7 +121,7 @@ module ck_link_lp
   assign start_request = link_up && !got_request && pwr_ctl.request && !pwr_ctl.wake
                       && link_idle && !refuse_block && !send_valid;
   assign answer = link_up && got_request;
-  assign wake_now = pwr_ctl.wake || wake_seen || wake_det || region_due;
+  assign wake_now = pwr_ctl.wake || wake_seen || wake_det || region_due || !enable;
   assign waking_timeout = timer == LP_TIMER_W'(WAKE_LIMIT - 1);
 
   // The timer counts only in the states that read it, so it is still in low power and in normal
@@ -356,8 +358,10 @@ module ck_link_lp
 
   // OUTPUTS
   // The link state follows in the same edge as the handshake, so no word is chosen once lp_req
-  // is high.
-  assign enter_low   = state == LP_COMMIT && link_up && tx_empty;
+  // is high. A cleared enable stops an entry that has not raised lp_req, and one that has waits
+  // in LOW for lp_ack, because lp_req may not fall before it.
+  assign enter_low   = state == LP_COMMIT && link_up && tx_empty && enable;
+  assign keep_low    = state == LP_ENTER;
   assign exit_low    = state == LP_WAKE && !lp_ack && link_state == LINK_LOW;
   assign lp_req      = state == LP_ENTER || state == LP_SLEEP || probe_state == PROBE_ASK;
   assign tx_hold     = state inside {LP_ASK, LP_HOLD, LP_COMMIT};
@@ -388,8 +392,10 @@ module ck_link_lp
     state inside {LP_ENTER, LP_SLEEP, LP_WAKE} |-> link_state inside {LINK_LOW, LINK_DOWN});
   a_req_held_until_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
-    state == LP_ENTER && !lp_ack && timer < LP_TIMER_W'(LP_ENTRY_LIMIT - 1)
-    && link_state != LINK_DOWN |=> lp_req);
+    state == LP_ENTER && !lp_ack && timer < LP_TIMER_W'(LP_ENTRY_LIMIT - 1) |=> lp_req);
+  a_disable_wakes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state == LP_SLEEP && !enable |=> state == LP_WAKE && !lp_req);
   a_enter_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) enter_low |-> tx_quiet && tx_empty);
   a_send_in_handshake :

@@ -12,6 +12,7 @@ module ck_link_train
     input  logic           lp_hold,          // lock loss belongs to the entry handshake
     input  logic           lp_enter,         // UP to LOW
     input  logic           lp_exit,          // LOW to TRAIN, state kept
+    input  logic           lp_keep,          // stay in LOW while lp_req waits for lp_ack
     // STATE
     output ck_link_state_e state,
     output logic           fresh,            // no bring-up completed since reset
@@ -103,7 +104,7 @@ module ck_link_train
       enter_up_q    <= 1'b0;
     end else begin
       enter_up_q <= 1'b0;
-      if (!active) begin
+      if (!active && !lp_keep) begin
         state         <= LINK_DOWN;
         seen          <= 1'b0;
         good_count    <= '0;
