@@ -177,6 +177,7 @@ module ck_inject_msg
     logic [MSG_SEQ_W-1:0] seq;
     logic [TRACKER_W-1:0] tracker;
     logic [XFER_W-1:0]    xfer;
+    logic                 conn_ok;  // connection enabled and source its node
   } answer_t;
 
   logic                     rx_valid_q;
@@ -196,8 +197,15 @@ module ck_inject_msg
     end
   end
 
+  // The connection is checked as the response is taken, against the table of that cycle.
+  logic rx_conn_ok;
+
+  assign rx_conn_ok = 32'(rx_resp.conn) < CFG.send_conns && sconn[rx_resp.conn].enable
+      && sconn[rx_resp.conn].dst == rx_resp.dst;
+
   always_ff @(posedge clk) begin
     if (rx_resp_valid) begin
+      rx_q.conn_ok <= rx_conn_ok;
       rx_q.nack   <= rx_resp.ptype == PT_NACK;
       rx_q.status <= rx_resp.status;
       rx_q.conn   <= rx_resp.conn;
@@ -211,19 +219,16 @@ module ck_inject_msg
   // Only unanswered messages match, so a late answer after a timeout is dropped.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      rx_match[e] = rx_valid_q && entry_valid[e] && !entry_answered[e]
+      rx_match[e] = rx_valid_q && rx_q.conn_ok && entry_valid[e] && !entry_answered[e]
           && entry_conn[e] == rx_q.conn && entry_seq[e] == rx_q.seq && entry_gen[e] == rx_q.gen;
     end
   end
 
-  logic unused_rx;
-
-  assign unused_rx = ^rx_resp.dst;
   assign rx_hit    = rx_match != '0;
   assign rx_status = rx_q.nack ? ST_NACK : rx_q.status;
 
-  // An answer of an old generation, or one after its message timed out or was reset, matches no
-  // entry. It is dropped here and counted with the ejection side's drops.
+  // An answer of an old generation, from another node or on a disabled connection, or one after
+  // its message timed out or was reset, matches no entry. It is dropped here and counted with the ejection side's drops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) resp_drop <= 1'b0;
     else resp_drop <= rx_valid_q && !rx_hit;
@@ -236,7 +241,7 @@ module ck_inject_msg
   logic   cts_hit;
 
   assign cts_idx = entry_t'(rx_q.xfer);
-  assign cts_hit = rx_cts_q && 32'(rx_q.xfer) < ENTRIES && entry_valid[cts_idx]
+  assign cts_hit = rx_cts_q && rx_q.conn_ok && 32'(rx_q.xfer) < ENTRIES && entry_valid[cts_idx]
       && entry_rdv[cts_idx] && entry_rts_out[cts_idx] && !entry_cts[cts_idx]
       && !entry_answered[cts_idx] && entry_conn[cts_idx] == rx_q.conn
       && entry_seq[cts_idx] == rx_q.seq && entry_gen[cts_idx] == rx_q.gen
