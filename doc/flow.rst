@@ -1019,7 +1019,10 @@ folder is added to it.
 repository and runs the row's test there. A copy is verilated in full, but only the C++ files
 that differ from the unmodified build are compiled again. A fault is killed only when its test
 fails while the unmodified design passes it. A build error or a wall-clock time-out (five times
-the unmodified run, at least two minutes) is reported as a failure, never as a kill.
+the unmodified run, at least two minutes) is reported as a failure, never as a kill. A fault
+that survives passes only where the row's waiver column names a proof of ``make formal`` that
+shows it equivalent, or as one of at most two waived rows, each with its reason in that column.
+Every other survivor fails the run.
 
 ``scripts/mutants.py locate`` follows rows whose lines moved or whose files were split, ``find``
 runs one row against several tests, and ``apply`` writes a copy with one row applied.

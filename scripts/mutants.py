@@ -19,9 +19,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 UNITS = os.path.join(ROOT, "dv", "mutants", "units.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
-HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of the design,\n"
-          "# never to the product, and the test that must catch it.\n")
-FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "class", "test", "waiver", "open"]
+HEADER = "# Deliberate test bugs, never applied to the product\n"
+FIELDS = ["id", "unit", "file", "line", "operator", "old", "new", "class", "test", "waiver"]
 
 # Fixed operator list, tried in this order on a drawn line; the first that applies is used.
 OPERATORS = [
@@ -124,7 +123,7 @@ def draw():
                 operator, new = mutate(old)
                 rows.append(dict(id=f"M{next_id:02d}", unit=unit, file=path, line=number,
                                  operator=operator, old=old.strip(), new=new.strip(), test=test,
-                                 waiver="", open="", **{"class": kind}))
+                                 waiver="", **{"class": kind}))
                 next_id += 1
     write_table(rows)
     print(f"{len(rows)} mutants in {os.path.relpath(TABLE, ROOT)}")
@@ -330,8 +329,8 @@ def run(ids, jobs, with_tests, also=()):
             json.dump(durations, handle, indent=1, sort_keys=True)
 
     # A survivor passes where a proof in make formal shows it equivalent, or on one of at most
-    # two waivers.
-    passed = failed = known = waived = 0
+    # two waivers. Every other survivor fails.
+    passed = failed = waived = 0
     for row, (results, moved) in zip(rows, outcomes):
         outcome = results[row["test"]]
         note = f" ({moved})" if moved else ""
@@ -345,9 +344,6 @@ def run(ids, jobs, with_tests, also=()):
             passed += waived <= MAX_WAIVERS
             failed += waived > MAX_WAIVERS
             note += f" (waived: {row['waiver']})"
-        elif outcome == "survived" and row.get("open"):
-            known += 1
-            note += f" (known issue: {row['open']})"
         else:
             failed += 1
         print(f"{row['id']} {row['unit']:10} {row['file']}:{row['line']} {outcome}{note} "
@@ -358,7 +354,6 @@ def run(ids, jobs, with_tests, also=()):
         write_table(table)
     if waived > MAX_WAIVERS:
         print(f"{waived} survivors are waived, more than the {MAX_WAIVERS} allowed")
-    print(f"{known} survivors listed as known issues")
     # Wall seconds of each kind of work while it held its cores, to show where a run goes
     tests_seconds = sum(future.result()["seconds"] for future in baseline.values())
     print(f"work: builds {sum(session.build_seconds.values()):.0f} s, tests {tests_seconds:.0f} s, "
