@@ -550,7 +550,8 @@ zlib's ``crc32``) over 34 bytes: the 32 data bytes, ``word[7:0]`` first, then th
 sequenced, 1 poisoned, 2 link control), then the word's 8-bit sequence number (zero for
 link-control words). The function is ``ck_sideword``. The receiver accepts a word when its
 sideword equals one of three expected values: the expected sequence number with kind 0 or kind 1,
-or sequence zero with kind 2.
+or sequence zero with kind 2. A word whose sideword fits kind 0 or 1 with another sequence number
+is a good word out of order. It counts as ``seq_error`` and not as a bad word.
 
 No error of up to three bits in a word, data or sideword, turns a valid word of one kind or
 sequence number into a valid word of another. The code's Hamming distance of 5 alone does not
@@ -619,10 +620,11 @@ Credits. The cumulative counters make a lost or discarded carrier harmless. The 
 counter applies the difference from the last value it accepted. At most ten packets of one VC
 are outstanding, so the difference never wraps.
 
-Every header and every link-control word carries the current ACK and credit counters. A
-change of either rides in the next one that leaves. With the link up, the ACK of a word that
-arrives on ``phy_rx`` in cycle ``r`` leaves on ``phy_tx`` by cycle ``r + 18``, and a packet freed
-in cycle ``f`` (``rx_free_valid``) is credited on ``phy_tx`` by cycle ``f + 16``.
+Every header and every link-control word carries the current ACK and credit counters. A change of
+either rides in the next one that leaves. With the link up, the ACK of a word that arrives on
+``phy_rx`` in cycle ``r`` leaves on ``phy_tx`` by cycle ``r + 18``, and a packet freed in cycle
+``f`` (``rx_free_valid``) is credited on ``phy_tx`` by cycle ``f + 16``. A packet is freed at least
+three cycles before its tail flit is on an output link's ``phy_tx``.
 
 Early credits. A credit change does not wait for a header when the transmitter has nothing else
 to send. While the link is up and outside the entry handshake of Power, ``phy_tx`` carries a word
@@ -692,19 +694,19 @@ A link whose enable bit is clear sends nothing and ignores what it receives. Aft
 a link also sends nothing and ignores its input for 1,280 cycles, with status DOWN, so that a
 neighbour can tell this life of the node from the previous one (see Partner reset).
 
-After the enable bit is set, the link sends TRAIN words. Bit 0 of a TRAIN word's argument
-(``seen``) says that the sender has received 16 good TRAIN words in a row during this training,
-and stays set until the training ends. Bit 1 (``echo``) says that the sender has acted on the
-partner's reset and has not yet seen a word from it that was not fresh. A link leaves training
-when it has received 16 good TRAIN words in a row and either a TRAIN word with ``seen`` set or any
-good word other than TRAIN. A fresh link must also have loaded its credit counts (see Partner
-reset). Until it leaves training the link accepts no flit from the router.
+After the enable bit is set, the link sends TRAIN words. Bit 0 of a TRAIN word's argument (``seen``)
+says that the sender has received 16 good TRAIN words in a row during this training, and stays set
+until the training ends. Bit 1 (``echo``) says that the sender has acted on the partner's reset and
+has not yet seen a word from it that was not fresh. A link leaves training when it has received 16
+good TRAIN words in a row at some time during this training and either a TRAIN word with ``seen``
+set or any good word other than TRAIN. A fresh link must also have loaded its credit counts (see
+Partner reset). Until it leaves training the link accepts no flit from the router.
 
 The state in ``LINK_STATUS`` shows up from the first cycle ``u`` after training. A word is chosen
-two cycles before it is on ``phy_tx``. The last TRAIN word is on ``phy_tx`` by cycle ``u + 1``
-and the first word after training (a REPLAY marker, a CARRIER, a NAK or a flit) in cycle ``u + 2``
-or later. An APB read whose setup phase falls in the cycle of that first word, or later, therefore
-returns up unless the link has left up again.
+two cycles before it is on ``phy_tx``. The last TRAIN word is on ``phy_tx`` by cycle ``u + 1`` and
+shows ``fresh`` clear, and the first word after training (a REPLAY marker, a CARRIER, a NAK or a
+flit) in cycle ``u + 2`` or later. An APB read whose setup phase falls in the cycle of that first
+word, or later, therefore returns up unless the link has left up again.
 
 A TRAIN word carries ``fresh``, set while the sender has not completed a bring-up since its own
 reset, and, sampled in the same cycle, the occupancy of each VC of the input fed by this link and
@@ -832,9 +834,9 @@ Link events
    * - event
      - counted once per
    * - ``crc_error``
-     - word that matches none of its expected sidewords
+     - word whose sideword fits no kind and sequence number
    * - ``seq_error``
-     - good sequenced word that is neither expected nor a dropped duplicate
+     - good sequenced word, received while up, that is neither expected nor a dropped duplicate
    * - ``replay``
      - replay started
    * - ``retrain``
@@ -842,11 +844,13 @@ Link events
    * - ``partner_reset``
      - action on a fresh partner
    * - ``lost_word``
-     - unacknowledged word dropped at a partner reset, and flit of a cut packet discarded
+     - unacknowledged word dropped at a partner reset, and flit of a cut packet discarded. Lost
+       words are signalled one per cycle from the action, and for a cut packet as its flits reach
+       the link
    * - ``lost_packet``
      - packet completed with filler at the receiver, and packet cut at the transmitter
    * - ``flit_tx``
-     - sequenced word sent
+     - sequenced word sent, replays included
 
 Network interface
 -----------------
@@ -1337,12 +1341,12 @@ Port states
      - router units of the port gated
    * - WAKE
      - 3
-     - from ``lp_req`` falling until the link is up again
+     - from ``lp_req`` falling until the link is up again or goes down
      - not used
 
-The link's own status (``LINK_STATUS``) shows low power (3) from the cycle ``lp_req`` rises
-until the link starts training after the wake, then training (1) and up (2). During the entry
-handshake it still shows up.
+PWR_STATUS shows LOW from the cycle after ``lp_ack`` rises in ENTRY. The link's own status
+(``LINK_STATUS``) shows low power (3) from the cycle ``lp_req`` rises until the link starts training
+after the wake or goes down. During the entry handshake it still shows up.
 
 Idle and demand
 ~~~~~~~~~~~~~~~
@@ -1368,12 +1372,12 @@ idle in that cycle. No request is made and the count restarts.
 Entry handshake
 ~~~~~~~~~~~~~~~
 
-The four words are link-control words. Like every control word they carry the link region.
-The ACK and every credit that was due reach the partner with them. The argument is a request
-number. A link adds one (modulo 256) for every LP_REQ it sends and sends the new value with it.
-LP_ACK and LP_NAK carry the number of the LP_REQ they answer, and LP_CANCEL the number of the
-LP_REQ it withdraws. The number lets a side ignore an answer to, or a withdrawal of, a request
-other than the current one.
+The four words are link-control words. Like every control word they carry the link region. The ACK
+and every credit that was due reach the partner with them. The argument is a request number. A link
+adds one (modulo 256), from zero after reset, for every LP_REQ it sends and sends the new value with
+it. LP_ACK and LP_NAK carry the number of the LP_REQ they answer, and LP_CANCEL the number of the
+LP_REQ it withdraws. The number lets a side ignore an answer to, or a withdrawal of, a request other
+than the current one.
 
 .. list-table::
    :header-rows: 1
@@ -1499,7 +1503,8 @@ is due to the partner, or when its enable bit is cleared (it then goes down). ``
 at any time after the handshake began is remembered, because the partner may wake before this
 side's PHY has reached low power. A link in low power drops ``lp_req`` in the cycle after the
 cause appears. A link that has to wake before ``lp_ack`` rises drops it two cycles after
-``lp_ack`` rises.
+``lp_ack`` rises. A link whose enable bit is cleared in the entry handshake before it raises
+``lp_req`` goes down without entering.
 
 To wake, the link drops ``lp_req`` (port state WAKE). The partner sees ``wake_det`` and drops its
 own. When ``lp_ack`` has fallen the link starts training, exactly as after a loss of sync:
