@@ -163,7 +163,7 @@ and rewritten on every link. Bits 55:0 are the routing fields and bits 191:56 th
      - source node
    * - 31
      - ``adaptive``
-     - 1 for packets of adaptive transfers
+     - 1 for DATA and CTS
    * - 35:32
      - ``ptype``
      - packet type
@@ -863,8 +863,9 @@ same generation and keeps the windows that point at one receiver within its 256 
 
 Every request header carries the receiver's receive connection and every response header the
 sender's send connection. A packet whose connection is not enabled, whose source is not the
-connection's node, or whose generation differs is dropped and counted (``drop_pkt``). Software
-changes the generation whenever it resets a connection. Packets left in the network from
+connection's node, or whose generation differs is dropped and counted (``drop_pkt``). A CTS that
+fails this check, or one of the CTS checks under Rendezvous, is counted as ``cts_drop`` instead.
+Software changes the generation whenever it resets a connection. Packets left in the network from
 before a reset cannot join a new message.
 
 Commands
@@ -906,10 +907,10 @@ of different queues is free, also on one connection.
      - reserved
      - zero
 
-Each queue holds 8 commands. ``cmd_rsp.ready`` answers for the queue named by ``qid`` and is
-high while that queue has room. A queue's head is issued when its connection has a free window
-slot, the interface has a free message entry and the message queue of the connection's host port
-has room, and the queues whose heads can go are served round robin.
+Each queue holds 8 commands. A command leaves its queue when it is issued. ``cmd_rsp.ready`` answers
+for the queue named by ``qid`` and is high while that queue has room. A queue's head is issued when
+its connection has a free window slot, the interface has a free message entry and the message queue
+of the connection's host port has room, and the queues whose heads can go are served round robin.
 
 The interface has 64 message entries for all connections together, used by eager and rendezvous
 messages alike. A message takes an entry when it is issued and gives it back when its send
@@ -920,13 +921,14 @@ entry's number is the transfer index of a rendezvous (see Messages).
 A command with another opcode, a connection at or above 64 or not enabled, a misaligned address,
 or a length of zero or above 1 MiB is refused. It completes with status BAD_CMD, its tag, conn and
 length echoed and seq zero, takes no sequence number and sends nothing. Refused commands complete
-in the order they were accepted, through a buffer of two, and ``cmd_error`` is counted.
+in the order they were accepted, and ``cmd_error`` is counted.
 
-A command is accepted only while a completion slot is free. Back-pressure on the completion
-port stalls command acceptance, never ejection. Each issued message of a connection takes the next
-16-bit sequence number, starting at zero after the connection is reset, and at most ``window``
-messages of a connection are unanswered. A window slot is freed by the message's ACK, NACK or
-timeout.
+A command is accepted only while the buffer of two refused commands has room. With the completion
+port held off, five refused commands are taken before ``cmd_rsp.ready`` falls. Back-pressure on the
+completion port stalls command acceptance, never ejection. Each issued message of a connection takes
+the next 16-bit sequence number, starting at zero after the connection is reset, and at most
+``window`` messages of a connection are unanswered. A window slot is freed by the message's ACK,
+NACK or timeout.
 
 Sequence numbers and generations are taken at issue, not at acceptance. A command that is still
 in its queue when SCONN_RESET resets its connection is issued afterwards with the connection's new
@@ -1059,8 +1061,8 @@ behind a rendezvous message of the same connection waits for it. The head entry,
 releases a receive completion and sends an ACK with its status to the sender, and the entries
 behind it follow as they complete. A head that times out is released with a TIMEOUT completion
 instead (see Message timeout). Connections are released independently. At the sender the ACK
-frees the window slot and releases the send completion, whose status is the ACK's, or READ_ERR if
-the sender read a poisoned beat for the message.
+frees the window slot and releases the send completion, whose status is the ACK's, or READ_ERR where
+the ACK says OK and the sender read a poisoned beat for the message.
 
 A complete entry is freed when its receive completion enters the completion queue. A timed-out
 or closed entry can stay in use after it has left its connection's list (see Message timeout and
@@ -1226,13 +1228,14 @@ known outcome resets a connection only when no answer is on its way.
      - message sequence number (zero for BAD_CMD)
    * - 41:26
      - ``tag``
-     - from the command, send completions only
+     - from the command in send completions, zero in receive completions
    * - 62:42
      - ``length``
      - message bytes
    * - 94:63
      - ``imm``
-     - from the sender's command, receive completions only
+     - from the sender's command in receive completions, zero in send completions and SEQ_GAP
+       records
    * - 103:95
      - reserved
      - zero
@@ -1288,7 +1291,8 @@ Errors
    * - misaligned or oversized command
      - completion with BAD_CMD at once, nothing sent, ``cmd_error`` counted
    * - AXI read error
-     - beat sent poisoned, both completions carry READ_ERR, ``read_error`` counted
+     - beat sent poisoned, both completions carry READ_ERR, or WRITE_ERR where a write of the
+       message also failed, ``read_error`` counted
    * - AXI write error
      - receive completion and ACK carry WRITE_ERR, ``write_error`` counted
    * - wake error (PHY not in low power 256 cycles after ``lp_req`` rose, or link not up 4,096
