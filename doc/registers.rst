@@ -124,6 +124,25 @@ whose setup phase is in cycle s therefore returns the events signalled up to cyc
 to a counter clears it at the edge that ends the access phase, and an event counted at the same
 edge is added after the clear.
 
+PORT_CNT[p] counts these events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - counted once per
+   * - ``flit_out``
+     - flit taken from output p
+   * - ``escape_entry``
+     - packet granted an E VC at output p from a VC other than E. A packet that continues or turns
+       on E is not counted
+   * - ``stall``
+     - cycle in which a VC of input p has a packet waiting at its head and input p is granted
+       nothing
+
+``pkt_injected`` and ``pkt_ejected`` count every packet, responses included, and can add two in one
+cycle.
+
 PWR_STATUS and PWR_CNT are indexed by router port, so ports 6 and 7 are the host ports H0 and H1.
 A port signals ``lp_entry`` in the cycle after it reaches state LOW and ``wake`` in the cycle
 after it leaves LOW. A host port enters LOW when its router units are gated and never counts a
@@ -140,6 +159,6 @@ IRQ_STATUS and IRQ_ENABLE, with no register between them, so it follows a change
 register in the cycle after the edge that made it.
 
 An access to an unmapped address completes with PSLVERR, reads zero and writes nothing. Writes to
-read-only registers are ignored without an error. A write to a connection table entry takes
-effect for the next packet, so software disables the connection, changes its generation and resets
-it before reusing it.
+read-only registers are ignored without an error. SCONN_RESET and RCONN_RESET read as zero without
+PSLVERR. A write to a connection table entry takes effect for the next packet, so software disables
+the connection, changes its generation and resets it before reusing it.
