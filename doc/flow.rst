@@ -10,7 +10,9 @@ the constraints in ``syn/constraints.sdc``. The flow's outputs stay under ``buil
 
 - The design is read by the slang front end with ``CK_ASAP7_MACROS`` and ``CK_ASAP7_CELLS``, so
   ``ck_ram_1rw`` maps to ``fakeram7_256x256`` and ``fakeram7_64x256`` and ``ck_clock_gate`` to
-  the ASAP7 integrated clock gate. ``syn/asap7_blackbox.sv`` declares their ports.
+  the ASAP7 integrated clock gate. ``syn/asap7_blackbox.sv`` declares their ports. ``ck_sync`` is
+  a two-flop synchronizer that resets asynchronously to ``RESET_VALUE``. ``ck_icn`` does not use
+  it, because ``rst_n`` is its only asynchronous input.
 - Synthesis is hierarchical. Modules above 2,000 gate equivalents keep their own netlist module,
   which gives ABC smaller problems and keeps unit names in the netlist.
 - Timing is at the slow corner (``WC``). The fast corner (``BC``) is listed for layout.
