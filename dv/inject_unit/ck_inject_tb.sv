@@ -423,44 +423,50 @@ module ck_inject_tb;
     longint unsigned due;
     int unsigned     id;
     ck_resp_t        resp;
+    bit              refused;  // fails the connection check, so the unit must drop it
   } answer_t;
 
   answer_t answers[$];
 
-  function automatic void schedule(input int unsigned id, input ck_ptype_e ptype,
-                                   input ck_status_e status, input int unsigned extra = 0);
+  // An answer from the connection's node, which the ejection side passes in dst
+  function automatic answer_t answer_for(input int unsigned id, input ck_ptype_e ptype,
+                                         input ck_status_e status);
     answer_t a;
     int unsigned c;
     c = msgs[id].conn;
-    a.due = cycle + 1 + extra + ($urandom % (resp_delay_max + 1));
+    a.due = 0;
     a.id = id;
+    a.refused = 0;
     a.resp = '0;
     a.resp.ptype = ptype;
+    a.resp.dst = sconn[c].dst;
     a.resp.conn = CONN_W'(c);
     a.resp.gen = msgs[id].gen;
     a.resp.seq = MSG_SEQ_W'(msgs[id].seq);
     a.resp.status = status;
+    return a;
+  endfunction
+
+  function automatic void schedule(input int unsigned id, input ck_ptype_e ptype,
+                                   input ck_status_e status, input int unsigned extra = 0);
+    answer_t a;
+    a = answer_for(id, ptype, status);
+    a.due = cycle + 1 + extra + ($urandom % (resp_delay_max + 1));
     answers.push_back(a);
   endfunction
 
   // A CTS that carries the tracker index the message holds
   function automatic answer_t cts_answer(input int unsigned id, input longint unsigned due);
     answer_t a;
+    a = answer_for(id, PT_CTS, ST_OK);
     a.due = due;
-    a.id = id;
-    a.resp = '0;
-    a.resp.ptype = PT_CTS;
-    a.resp.conn = CONN_W'(msgs[id].conn);
-    a.resp.gen = msgs[id].gen;
-    a.resp.seq = MSG_SEQ_W'(msgs[id].seq);
     a.resp.tracker = TRACKER_W'(msgs[id].tracker);
     a.resp.xfer = XFER_W'(msgs[id].xfer);
     return a;
   endfunction
 
   // The receiver's tracker index is drawn here, one per transfer.
-  function automatic void schedule_cts(input int unsigned id, input int unsigned extra);
-    answer_t a;
+  function automatic void take_tracker(input int unsigned id);
     int unsigned t;
     for (int k = 0; k < 256; k++) begin
       t = (next_tracker + k) % 256;
@@ -470,6 +476,11 @@ module ck_inject_tb;
     next_tracker = t + 1 + $urandom % 3;
     tracker_owner[t] = id;
     msgs[id].tracker = t;
+  endfunction
+
+  function automatic void schedule_cts(input int unsigned id, input int unsigned extra);
+    answer_t a;
+    take_tracker(id);
     a = cts_answer(id, cycle + 1 + extra + ($urandom % (resp_delay_max + 1)));
     if (cts_reverse) answers.push_front(a);
     else answers.push_back(a);
@@ -488,7 +499,10 @@ module ck_inject_tb;
         id = answers[i].id;
         rx_resp_valid <= 1'b1;
         rx_resp <= answers[i].resp;
-        if (answers[i].resp.ptype == PT_CTS) begin
+        // A refused answer changes no message, and resp_check counts its drops itself.
+        if (answers[i].refused) begin
+          if (answers[i].resp.ptype == PT_CTS) cts_drop_expect++;
+        end else if (answers[i].resp.ptype == PT_CTS) begin
           bit accepted;
           accepted = !msgs[id].closed && !msgs[id].answered && !msgs[id].cts_live;
           if (!accepted) cts_drop_expect++;
@@ -1367,6 +1381,190 @@ module ck_inject_tb;
     msgs[first+3].cts_extra = timeout_cycles + 500;
   endtask
 
+  // ANSWERS THAT FAIL THE CONNECTION CHECK
+  // An ACK, a NACK and a CTS arrive from a node other than the connection's, once for each
+  // coordinate that differs, and then from the right node on a connection whose enable is
+  // clear. Each must be dropped and counted, ACK and NACK on resp_drop and CTS as cts_drop, and
+  // must leave its message unanswered. Once the connections are enabled again the answers from
+  // the right node complete the messages, and nothing more is dropped.
+  localparam int unsigned DROP_LIMIT = 100;  // cycles from an answer to its drop count
+  localparam int unsigned DROP_QUIET = 400;  // cycles watched after the last dropped answer
+
+  function automatic ck_xyz_t other_node(input ck_xyz_t node, input int unsigned dimension);
+    ck_xyz_t other;
+    other = node;
+    case (dimension)
+      0: other.x = other.x ^ 5'd1;
+      1: other.y = other.y ^ 5'd1;
+      default: other.z = other.z ^ 5'd1;
+    endcase
+    return other;
+  endfunction
+
+  function automatic answer_t answer_of(input int unsigned id, input ck_ptype_e ptype);
+    if (ptype == PT_CTS) return cts_answer(id, 0);
+    return answer_for(id, ptype, ptype == PT_NACK ? ST_NACK : ST_OK);
+  endfunction
+
+  // Shows one answer at the next falling edge and waits until it has been driven.
+  task automatic show_answer(input answer_t a);
+    longint unsigned start;
+    a.due = cycle;
+    answers.push_back(a);
+    start = cycle;
+    while (answers.size() != 0 && cycle < start + DROP_LIMIT) @(posedge clk);
+    if (answers.size() != 0) fail("answer never driven");
+    @(posedge clk);
+  endtask
+
+  task automatic expect_drop(input answer_t a, input string what);
+    int unsigned     resp_before;
+    int unsigned     cts_before;
+    int unsigned     seen;
+    longint unsigned start;
+    bit              cts;
+    cts = a.resp.ptype == PT_CTS;
+    resp_before = resp_drops;
+    cts_before = cts_drop_seen;
+    show_answer(a);
+    start = cycle;
+    do begin
+      @(posedge clk);
+      seen = cts ? cts_drop_seen - cts_before : resp_drops - resp_before;
+    end while (seen == 0 && cycle < start + DROP_LIMIT);
+    repeat (2) @(posedge clk);
+    $display("%0d %s of message %0d, %s: %0d resp_drop, %0d cts_drop", cycle, a.resp.ptype.name(),
+             a.id, what, resp_drops - resp_before, cts_drop_seen - cts_before);
+    if (resp_drops - resp_before != int'(!cts) || cts_drop_seen - cts_before != int'(cts))
+      fail($sformatf("%s of message %0d, %s: %0d resp_drop and %0d cts_drop, expected %0d and %0d",
+                     a.resp.ptype.name(), a.id, what, resp_drops - resp_before,
+                     cts_drop_seen - cts_before, !cts, cts));
+  endtask
+
+  task automatic check_unanswered(input int unsigned ids[6], input int unsigned data_before,
+                                  input string what);
+    foreach (ids[k]) begin
+      if (msgs[ids[k]].completed)
+        fail($sformatf("message %0d completed with %s %s", ids[k], msgs[ids[k]].done_status.name(),
+                       what));
+    end
+    if (data_seen != data_before) fail($sformatf("DATA sent %s", what));
+  endtask
+
+  task automatic resp_check();
+    ck_ptype_e       kinds   [3] = '{PT_ACK, PT_NACK, PT_CTS};
+    // Message k meets answers from another node and message 3 + k its disabled connection.
+    int unsigned     conns   [6] = '{3, 5, 1, 4, 6, 2};
+    int unsigned     lengths [6] = '{512, 200, 4096, 300, 64, 2000};
+    int unsigned     ids     [6];
+    longint unsigned answered[6];
+    longint unsigned start;
+    int unsigned     resp_total;
+    int unsigned     cts_total;
+    int unsigned     data_before;
+    foreach (conns[k]) begin
+      ids[k] = msgs.size();
+      add_msg(k % 4, conns[k], 64'h100_0000 + 64'h10_0000 * k, 64'hB000_0000 + 64'h10_0000 * k,
+              lengths[k]);
+      msgs[ids[k]].fixed = 1;
+      msgs[ids[k]].fate_set = 1;
+      msgs[ids[k]].fate = kinds[k%3] == PT_NACK ? ST_NACK : ST_OK;
+    end
+
+    // Every message waits for its answer: eager ones fully sent, rendezvous ones with the RTS out
+    start = cycle;
+    while (cycle < start + 20000) begin
+      bit waiting;
+      waiting = 1;
+      foreach (ids[k]) begin
+        if (msgs[ids[k]].rdv != (kinds[k%3] == PT_CTS)) waiting = 0;
+        else if (msgs[ids[k]].rdv ? !msgs[ids[k]].rts_seen
+                                  : msgs[ids[k]].bytes_seen != msgs[ids[k]].length)
+          waiting = 0;
+      end
+      if (waiting) break;
+      @(posedge clk);
+    end
+    foreach (ids[k]) begin
+      if (msgs[ids[k]].rdv != (kinds[k%3] == PT_CTS))
+        fail($sformatf("message %0d of %0d bytes not sent as expected", ids[k], lengths[k]));
+      else if (msgs[ids[k]].rdv ? !msgs[ids[k]].rts_seen
+                                : msgs[ids[k]].bytes_seen != msgs[ids[k]].length)
+        fail($sformatf("message %0d not waiting for its answer", ids[k]));
+      if (msgs[ids[k]].rdv) take_tracker(ids[k]);
+    end
+    if (errors != 0) return;
+    resp_total  = resp_drops;
+    cts_total   = cts_drop_seen;
+    data_before = data_seen;
+
+    // Answers from another node
+    for (int k = 0; k < 3; k++) begin
+      for (int dimension = 0; dimension < 3; dimension++) begin
+        answer_t a;
+        a = answer_of(ids[k], kinds[k]);
+        a.resp.dst = other_node(sconn[conns[k]].dst, dimension);
+        a.refused = 1;
+        expect_drop(a, $sformatf("source %0d.%0d.%0d instead of %0d.%0d.%0d", a.resp.dst.x,
+                                 a.resp.dst.y, a.resp.dst.z, sconn[conns[k]].dst.x,
+                                 sconn[conns[k]].dst.y, sconn[conns[k]].dst.z));
+      end
+    end
+
+    // Answers from the right node on disabled connections
+    @(negedge clk);
+    for (int k = 3; k < 6; k++) sconn[conns[k]].enable = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int k = 3; k < 6; k++) begin
+      answer_t a;
+      a = answer_of(ids[k], kinds[k-3]);
+      a.refused = 1;
+      expect_drop(a, $sformatf("connection %0d disabled", conns[k]));
+    end
+    repeat (DROP_QUIET) @(posedge clk);
+    check_unanswered(ids, data_before, "after answers that fail the connection check");
+    if (resp_drops - resp_total != 8 || cts_drop_seen - cts_total != 4)
+      fail($sformatf("%0d resp_drop and %0d cts_drop for the refused answers, expected 8 and 4",
+                     resp_drops - resp_total, cts_drop_seen - cts_total));
+
+    // The right answers once every connection is enabled again
+    @(negedge clk);
+    for (int k = 3; k < 6; k++) sconn[conns[k]].enable = 1'b1;
+    repeat (2) @(posedge clk);
+    check_unanswered(ids, data_before, "before the answers from the right node");
+    resp_total = resp_drops;
+    cts_total  = cts_drop_seen;
+    foreach (ids[k]) begin
+      show_answer(answer_of(ids[k], kinds[k%3]));
+      answered[k] = cycle;
+    end
+    foreach (ids[k]) begin
+      if (!msgs[ids[k]].rdv) continue;
+      start = cycle;
+      while (msgs[ids[k]].bytes_seen != msgs[ids[k]].length && cycle < start + 20000)
+        @(posedge clk);
+      if (msgs[ids[k]].bytes_seen != msgs[ids[k]].length)
+        fail($sformatf("message %0d sent %0d of %0d bytes after its CTS", ids[k],
+                       msgs[ids[k]].bytes_seen, msgs[ids[k]].length));
+      show_answer(answer_of(ids[k], PT_ACK));
+      answered[k] = cycle;
+    end
+    start = cycle;
+    while (completions < expected_completions && cycle < start + 20000) @(posedge clk);
+    foreach (ids[k]) begin
+      if (!msgs[ids[k]].completed) continue;
+      $display("message %0d on connection %0d: %s, %0d cycles after the answer from its node",
+               ids[k], conns[k], msgs[ids[k]].done_status.name(),
+               msgs[ids[k]].done_cycle - answered[k]);
+      if (msgs[ids[k]].done_cycle < answered[k])
+        fail($sformatf("message %0d completed before the answer from its node", ids[k]));
+    end
+    repeat (DROP_QUIET) @(posedge clk);
+    if (resp_drops != resp_total || cts_drop_seen != cts_total)
+      fail($sformatf("%0d resp_drop and %0d cts_drop for answers from the right node",
+                     resp_drops - resp_total, cts_drop_seen - cts_total));
+  endtask
+
   // A connection is reset while the unit is idle, so its numbering has to restart at zero.
   task automatic idle_reset();
     for (int round = 0; round < 3; round++) begin
@@ -1902,6 +2100,11 @@ module ck_inject_tb;
         resp_delay_max = 10;
         timeout_cycles = 3000;
       end
+      "resp_check": begin
+        adaptive = 1;
+        eager_max = 1024;
+        read_latency = 4;
+      end
       default: ;
     endcase
     if (drop_percent != 0) timeout_cycles = 3000;
@@ -1965,6 +2168,7 @@ module ck_inject_tb;
       "rdv_nack": rdv_nack();
       "rdv_full": rdv_full();
       "rdv_late": rdv_late();
+      "resp_check": resp_check();
       "rdv_throughput": rdv_throughput();
       "sconn_reset_data": sconn_reset_data();
       "header_burst": header_burst();

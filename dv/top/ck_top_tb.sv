@@ -1469,6 +1469,7 @@ module ck_top_tb;
 `include "dv/top/ck_top_conn_reset_tests.svh"
 `include "dv/top/ck_top_host_tests.svh"
 `include "dv/top/ck_top_link_tests.svh"
+`include "dv/top/ck_top_resp_tests.svh"
 
   // REGISTER ACCESS IN THE FIRST CYCLE
   // One access per row of the register map, offered on both nodes while they are in reset, with
@@ -1676,6 +1677,8 @@ module ck_top_tb;
       "idle_credit": test_idle_credit();
       "quiet_links": test_quiet_links();
       "light_load": test_light_load();
+      "disabled_ack": test_disabled_ack();
+      "disabled_cts": test_disabled_cts();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();
