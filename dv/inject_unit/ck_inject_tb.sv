@@ -1555,7 +1555,7 @@ module ck_inject_tb;
       if (!msgs[ids[k]].completed) continue;
       $display("message %0d on connection %0d: %s, %0d cycles after the answer from its node",
                ids[k], conns[k], msgs[ids[k]].done_status.name(),
-               msgs[ids[k]].done_cycle - answered[k]);
+               longint'(msgs[ids[k]].done_cycle - answered[k]));
       if (msgs[ids[k]].done_cycle < answered[k])
         fail($sformatf("message %0d completed before the answer from its node", ids[k]));
     end

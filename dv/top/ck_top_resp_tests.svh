@@ -43,11 +43,12 @@
     $display("[%0d] %s completed with %s in cycle %0d, %0d cycles after its last packet left",
              cycle, m.name(), m.send_status.name(), m.send_cycle,
              m.send_cycle - m.last_header_cycle);
-    if (m.send_status != ST_TIMEOUT)
-      fail($sformatf("%s completed with %s, expected TIMEOUT", m.name(), m.send_status.name()));
     if (m.send_cycle <= enabled_at)
       fail($sformatf("%s completed before its connection was enabled again", m.name()));
-    if (m.send_cycle + TIMEOUT_SLACK < due || m.send_cycle > due + TIMEOUT_LATE + TIMEOUT_SLACK)
+    if (m.send_status != ST_TIMEOUT)
+      fail($sformatf("%s completed with %s, expected TIMEOUT", m.name(), m.send_status.name()));
+    else if (m.send_cycle + TIMEOUT_SLACK < due
+             || m.send_cycle > due + TIMEOUT_LATE + TIMEOUT_SLACK)
       fail($sformatf("%s timed out %0d cycles after its last packet, MSG_TIMEOUT %0d", m.name(),
                      m.send_cycle - m.last_header_cycle, SEND_TIMEOUT));
   endtask
