@@ -158,7 +158,9 @@ module ck_link_lp
       if (got_request) answer_number <= got_arg;
       if (send_taken && send_ctl == CTL_LP_REQ) request_number <= send_arg;
 
-      if (state inside {LP_ASK, LP_HOLD, LP_COMMIT, LP_ENTER, LP_SLEEP} && wake_det) begin
+      // A cleared enable is kept too, so one that is set again before lp_ack still wakes.
+      if (state inside {LP_ASK, LP_HOLD, LP_COMMIT, LP_ENTER, LP_SLEEP}
+          && (wake_det || !enable)) begin
         wake_seen <= 1'b1;
       end
 
@@ -311,7 +313,7 @@ module ck_link_lp
   logic                          probe_allowed;
   logic                          probe_quiet;
 
-  assign probe_allowed = link_state == LINK_TRAIN && !lock
+  assign probe_allowed = enable && link_state == LINK_TRAIN && !lock
                       && (state == LP_OFF || state == LP_RETRAIN);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -182,6 +182,7 @@ module ck_inject_msg
 
   logic                     rx_valid_q;
   logic                     rx_cts_q;
+  logic                     rx_other_q;  // request type on a response VC
   answer_t                  rx_q;
   logic       [ENTRIES-1:0] rx_match;
   logic                     rx_hit;
@@ -191,9 +192,11 @@ module ck_inject_msg
     if (!rst_n) begin
       rx_valid_q <= 1'b0;
       rx_cts_q   <= 1'b0;
+      rx_other_q <= 1'b0;
     end else begin
       rx_valid_q <= rx_resp_valid && (rx_resp.ptype == PT_ACK || rx_resp.ptype == PT_NACK);
       rx_cts_q   <= rx_resp_valid && rx_resp.ptype == PT_CTS;
+      rx_other_q <= rx_resp_valid && !(rx_resp.ptype inside {PT_ACK, PT_NACK, PT_CTS});
     end
   end
 
@@ -201,7 +204,7 @@ module ck_inject_msg
   logic rx_conn_ok;
 
   assign rx_conn_ok = 32'(rx_resp.conn) < CFG.send_conns && sconn[rx_resp.conn].enable
-      && sconn[rx_resp.conn].dst == rx_resp.dst;
+      && sconn[rx_resp.conn].dst == rx_resp.dst && sconn[rx_resp.conn].gen == rx_resp.gen;
 
   always_ff @(posedge clk) begin
     if (rx_resp_valid) begin
@@ -228,10 +231,11 @@ module ck_inject_msg
   assign rx_status = rx_q.nack ? ST_NACK : rx_q.status;
 
   // An answer of an old generation, from another node or on a disabled connection, or one after
-  // its message timed out or was reset, matches no entry. It is dropped here and counted with the ejection side's drops.
+  // its message timed out or was reset, matches no entry. It is dropped here and counted with
+  // the ejection side's drops, as is a request type on a response VC.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) resp_drop <= 1'b0;
-    else resp_drop <= rx_valid_q && !rx_hit;
+    else resp_drop <= (rx_valid_q && !rx_hit) || rx_other_q;
   end
 
   // CTS
@@ -569,7 +573,8 @@ module ck_inject_msg
     for (int e = 0; e < ENTRIES; e++) entry_live[e] = entry_valid[e];
   end
 
-  assign idle = entry_live == '0 && !scpl_valid_q && !rx_valid_q && !rx_cts_q && !resp_drop;
+  assign idle = entry_live == '0 && !scpl_valid_q && !rx_valid_q && !rx_cts_q && !rx_other_q
+      && !resp_drop;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
