@@ -44,6 +44,7 @@ module ck_phy_bfm
   int unsigned drop_request[NUM_DIRS] = '{0, 0};  // valid words still to lose, lock kept high
   int unsigned refuse_entries[NUM_DIRS] = '{0, 0};  // requests for low power still to ignore
   int unsigned slow_wake[NUM_DIRS] = '{0, 0};  // length of the next wake of a side, zero for none
+  int unsigned entry_delay[NUM_DIRS] = '{LP_ENTRY_CYCLES, LP_ENTRY_CYCLES};
 
   // STATE
   lane_t line[NUM_DIRS][MAX_LATENCY];
@@ -106,6 +107,12 @@ module ck_phy_bfm
 
   task automatic stall_wake(input int unsigned side, input int unsigned cycles);
     slow_wake[side] = cycles;
+  endtask
+
+  // Every later entry of the side takes this many cycles from lp_req to lp_ack.
+  task automatic set_entry_delay(input int unsigned side, input int unsigned cycles);
+    if (cycles < 1) $fatal(1, "ck_phy_bfm: entry delay %0d out of range", cycles);
+    entry_delay[side] = cycles;
   endtask
 
   function automatic logic carrier_off(input int unsigned side);
@@ -185,7 +192,7 @@ module ck_phy_bfm
   end
 
   // LOW POWER
-  // Each side enters low power LP_ENTRY_CYCLES after it asks and leaves wake_delay cycles after
+  // Each side enters low power entry_delay cycles after it asks and leaves wake_delay cycles after
   // it stops asking. Its partner sees no lock meanwhile and wake detect while it wakes.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,7 +217,7 @@ module ck_phy_bfm
               refusing[side] = 1;
             end else if (tx.lp_req) begin
               lp_state[side] <= LP_ENTERING;
-              lp_count[side] <= LP_ENTRY_CYCLES;
+              lp_count[side] <= entry_delay[side];
             end
           end
           LP_ENTERING: begin
