@@ -602,12 +602,14 @@
   int unsigned offset_step;
   int unsigned credit_rounds;
   int unsigned quiet_cycles;
+  int unsigned entry_delay;
 
   initial begin
     if (!$value$plusargs("slow_wake=%d", slow_wake_cycles)) slow_wake_cycles = 5000;
     if (!$value$plusargs("offset_step=%d", offset_step)) offset_step = 6;
     if (!$value$plusargs("credit_rounds=%d", credit_rounds)) credit_rounds = 9;
     if (!$value$plusargs("quiet_cycles=%d", quiet_cycles)) quiet_cycles = 6000;
+    if (!$value$plusargs("entry_delay=%d", entry_delay)) entry_delay = 120;
   end
 
   // Cycles in which lp_req of each link last rose and fell
@@ -809,6 +811,239 @@
         fail($sformatf("node %0d link 0 in state %0d after the slow wake", n, status[1:0]));
     end
     wait_all_low(40000, reached);
+  endtask
+
+  // LINK DISABLE IN LOW POWER AND DURING ENTRY
+  // The sideband of every link is kept per cycle, sampled between two edges, together with the
+  // cycle of the last LP_ACK word on phy_rx and the access phase of the last LINK_ENABLE write.
+  localparam int unsigned SIDEBAND_DEPTH = 1024;  // cycles of sideband history
+  localparam int unsigned DISABLE_ROUNDS = 4;
+  localparam int unsigned DISABLE_HELD = 1000;  // cycles a link stays disabled after low power
+  localparam int unsigned DISABLE_FIRST_OFFSET = 4;  // cycles from the LP_ACK on phy_rx
+  localparam int unsigned DISABLE_LAST_OFFSET = 40;
+  localparam int unsigned ACK_TO_FALL = 2;  // lp_ack rising to lp_req falling, waking in entry
+
+  bit disable_watch;
+  bit [1:0] sideband[NUM_NODES][2][SIDEBAND_DEPTH];  // {lp_ack, lp_req}
+  longint unsigned lp_ack_word_cycle[NUM_NODES][2];
+  longint unsigned enable_write_cycle[NUM_NODES];
+
+  function automatic bit enable_written(input int n);
+    ck_apb_req_t request;
+    ck_apb_rsp_t response;
+    request  = n == 0 ? u_node0.apb_req : u_node1.apb_req;
+    response = n == 0 ? u_node0.apb_rsp : u_node1.apb_rsp;
+    return request.psel === 1'b1 && request.penable === 1'b1 && request.pwrite === 1'b1 &&
+        request.paddr == REG_LINK_ENABLE && response.pready === 1'b1;
+  endfunction
+
+  always @(negedge clk) begin
+    if (disable_watch) begin
+      for (int n = 0; n < NUM_NODES; n++) begin
+        for (int l = 0; l < 2; l++) begin
+          ck_phy_rx_t rx;
+          ck_ctl_word_t control;
+          rx = phy_rx[n][l];
+          control = ck_ctl_word_t'(rx.word.data);
+          sideband[n][l][cycle%SIDEBAND_DEPTH] = {rx.lp_ack === 1'b1, phy_tx[n][l].lp_req === 1'b1};
+          if (rx.valid === 1'b1 && control.ctl == CTL_LP_ACK && is_control(rx.word))
+            lp_ack_word_cycle[n][l] = cycle;
+        end
+        if (enable_written(n)) enable_write_cycle[n] = cycle;
+      end
+    end
+  end
+
+  function automatic bit [1:0] sideband_at(input int n, input int l, input longint unsigned when);
+    if (when >= cycle || cycle - when >= SIDEBAND_DEPTH)
+      $fatal(1, "sideband of cycle %0d asked for in cycle %0d", when, cycle);
+    return sideband[n][l][when%SIDEBAND_DEPTH];
+  endfunction
+
+  function automatic logic [31:0] enable_without(input int l);
+    return 32'h3 & ~(32'(1) << l);
+  endfunction
+
+  // After LINK_ENABLE is set again, messages both ways must cross link l of node n.
+  task automatic traffic_after_enable(input int n, input int l);
+    longint unsigned words;
+    words = monitors[n][l].sequenced_words;
+    for (int k = 0; k < 4; k++) begin
+      for (int m = 0; m < NUM_NODES; m++) void'(send(m, 0, random_length()));
+    end
+    wait_finished(30000);
+    if (monitors[n][l].sequenced_words == words)
+      fail($sformatf("node %0d link %0d sent no flit after it was enabled again", n, l));
+  endtask
+
+  // Both ends of the X+ cable sleep, then one end's LINK_ENABLE bit is cleared. The bit is clear
+  // from cycle c, the cycle after the write's access phase, and lp_req must be low from c + 1.
+  // The link goes down, and once the bit is set again it trains and carries the next messages.
+  task automatic test_link_disable_low();
+    int expected[NUM_NODES][2];
+    read_link_counters(link_base);
+    disable_watch = 1;
+    write_pwr_idle(pwr_idle);
+    for (int round = 0; round < int'(DISABLE_ROUNDS); round++) begin
+      int n;
+      int l;
+      bit reached;
+      longint unsigned clear;
+      longint unsigned fall;
+      logic [31:0] status;
+      n = round % 2;
+      l = n == 0 ? int'(PORT_XP) : int'(PORT_XM);
+      traffic_both(num_messages, 0);
+      wait_finished(150000);
+      wait_all_low(40000, reached);
+      if (!reached) return;
+      check_sleeping_links();
+      repeat ($urandom_range(200, 20)) @(posedge clk);
+
+      apb_write(n, REG_LINK_ENABLE, enable_without(l));
+      clear = enable_write_cycle[n] + 1;
+      while (cycle < clear + 4) @(negedge clk);
+      if (sideband_at(n, l, clear) != 2'b11 || sideband_at(1 - n, 1 - l, clear) != 2'b11) begin
+        fail($sformatf("node %0d link %0d and its partner not both in low power in cycle %0d, sideband %b and %b",
+                       n, l, clear, sideband_at(n, l, clear), sideband_at(1 - n, 1 - l, clear)));
+        return;
+      end
+      fall = 0;
+      for (longint unsigned t = clear; t < cycle && fall == 0; t++) begin
+        bit [1:0] now;
+        now = sideband_at(n, l, t);
+        if (!now[0]) fall = t;
+      end
+      if (fall == 0) begin
+        fail($sformatf("node %0d link %0d holds lp_req %0d cycles after its enable bit cleared",
+                       n, l, cycle - clear));
+      end else begin
+        $display("[%0d] node %0d link %0d: enable bit clear from cycle %0d, lp_req low from c + %0d",
+                 cycle, n, l, clear, fall - clear);
+        if (fall != clear + 1)
+          fail($sformatf("node %0d link %0d dropped lp_req in c + %0d after its enable bit cleared",
+                         n, l, fall - clear));
+      end
+
+      // Down while disabled, then trained and carrying traffic
+      repeat (200) @(posedge clk);
+      apb_read(n, REG_LINK_STATUS, status);
+      if (status[3*l+:2] != 2'(0))
+        fail($sformatf("node %0d link %0d in state %0d while disabled", n, l, status[3*l+:2]));
+      if (phy_tx[n][l].lp_req === 1'b1)
+        fail($sformatf("node %0d link %0d raised lp_req while disabled", n, l));
+      while (cycle < clear + DISABLE_HELD) @(posedge clk);
+      apb_write(n, REG_LINK_ENABLE, 32'h3);
+      traffic_after_enable(n, l);
+    end
+    expected = '{'{0, 0}, '{0, 0}};
+    check_wake_errors(expected);
+    check_nothing_lost();
+  endtask
+
+  // Node 0 asks for low power on its X+ link, whose PHY takes entry_delay cycles to get there,
+  // and node 1 answers. The bit of that link in LINK_ENABLE is cleared offset cycles after the
+  // LP_ACK word is on phy_rx, and PWR_IDLE is then written to zero. Once raised, lp_req must stay
+  // high until lp_ack rises and fall exactly ACK_TO_FALL cycles after it. A trial in which
+  // lp_req never rose is only reported, and one hit is counted where the bit was clear while
+  // lp_req was high and lp_ack low.
+  task automatic disable_entry_trial(input int unsigned offset, inout int unsigned hits,
+                                     inout int unsigned unraised);
+    int l;
+    longint unsigned start;
+    longint unsigned answer;
+    longint unsigned clear;
+    longint unsigned rise;
+    longint unsigned ack;
+    longint unsigned fall;
+    longint unsigned again;
+    l = int'(PORT_XP);
+    start = cycle;
+    // Node 1 never asks first, so node 0 is the requester
+    apb_write(1, REG_PWR_IDLE, 32'hFFFF);
+    apb_write(0, REG_PWR_IDLE, 32'(pwr_idle));
+    while (lp_ack_word_cycle[0][l] <= start && cycle - start < 20000) @(negedge clk);
+    if (lp_ack_word_cycle[0][l] <= start) begin
+      fail("no LP_ACK reached node 0 link 0");
+      return;
+    end
+    answer = lp_ack_word_cycle[0][l];
+
+    // The setup phase two cycles ahead of the first cycle with the bit clear
+    while (cycle < answer + offset - 2) @(negedge clk);
+    apb_write(0, REG_LINK_ENABLE, enable_without(l));
+    clear = enable_write_cycle[0] + 1;
+    apb_write(0, REG_PWR_IDLE, 32'h0);
+    apb_write(1, REG_PWR_IDLE, 32'h0);
+    while (cycle < clear + entry_delay + 100) @(negedge clk);
+    if (clear != answer + offset)
+      fail($sformatf("offset %0d: enable bit clear from LP_ACK + %0d", offset, clear - answer));
+
+    rise  = 0;
+    ack   = 0;
+    fall  = 0;
+    again = 0;
+    if (sideband_at(0, l, answer) & 2'b01) fail("node 0 link 0 raised lp_req before its LP_ACK");
+    for (longint unsigned t = answer; t < cycle; t++) begin
+      bit [1:0] now;
+      now = sideband_at(0, l, t);
+      if (rise == 0 && now[0]) rise = t;
+      if (rise != 0 && ack == 0 && now[1]) ack = t;
+      if (rise != 0 && fall == 0 && !now[0]) fall = t;
+      if (fall != 0 && again == 0 && now[0]) again = t;
+    end
+
+    if (rise == 0) begin
+      unraised++;
+      $display("[%0d] offset %0d: enable bit clear from LP_ACK + %0d, lp_req never rose", cycle,
+               offset, clear - answer);
+    end else begin
+      if (sideband_at(0, l, clear) == 2'b01) hits++;
+      $display("[%0d] offset %0d: from LP_ACK on phy_rx, enable bit clear + %0d, lp_req up + %0d, lp_ack up + %s, lp_req down + %s",
+               cycle, offset, clear - answer, rise - answer,
+               ack == 0 ? "never" : $sformatf("%0d", ack - answer),
+               fall == 0 ? "never" : $sformatf("%0d", fall - answer));
+      if (fall != 0 && (ack == 0 || fall < ack))
+        fail($sformatf("offset %0d: lp_req fell %0d cycles after rising, with lp_ack low", offset,
+                       fall - rise));
+      else if (ack == 0) fail($sformatf("offset %0d: lp_ack never rose", offset));
+      else if (fall == 0)
+        fail($sformatf("offset %0d: lp_req still high %0d cycles after lp_ack rose", offset,
+                       cycle - ack));
+      else if (fall != ack + ACK_TO_FALL)
+        fail($sformatf("offset %0d: lp_req fell %0d cycles after lp_ack rose", offset,
+                       fall - ack));
+      if (ack != 0 && ack - rise < entry_delay)
+        fail($sformatf("offset %0d: the PHY reached low power %0d cycles after lp_req", offset,
+                       ack - rise));
+    end
+    if (again != 0)
+      fail($sformatf("offset %0d: lp_req rose again while the link was disabled", offset));
+
+    apb_write(0, REG_LINK_ENABLE, 32'h3);
+    wait_all_links_up();
+    traffic_after_enable(0, l);
+  endtask
+
+  task automatic test_link_disable_entry();
+    int unsigned hits;
+    int unsigned unraised;
+    int unsigned trials;
+    hits = 0;
+    unraised = 0;
+    trials = 0;
+    read_link_counters(link_base);
+    disable_watch = 1;
+    u_phy_plus.set_entry_delay(0, entry_delay);
+    for (int unsigned offset = DISABLE_FIRST_OFFSET; offset <= DISABLE_LAST_OFFSET;
+         offset += offset_step) begin
+      disable_entry_trial(offset, hits, unraised);
+      trials++;
+    end
+    $display("%0d trials: %0d with the bit cleared while lp_req was high and lp_ack low, %0d without lp_req",
+             trials, hits, unraised);
+    if (hits == 0) fail("no trial cleared the enable bit while lp_req was high and lp_ack low");
+    check_nothing_lost();
   endtask
 
   // PARTNER RESET

@@ -1672,6 +1672,8 @@ module ck_top_tb;
       "link_wake": test_link_wake();
       "wake_error_entry": test_wake_error_entry();
       "wake_error_slow": test_wake_error_slow();
+      "link_disable_low": test_link_disable_low();
+      "link_disable_entry": test_link_disable_entry();
       "partner_reset": test_partner_reset();
       "partner_fresh": test_partner_fresh();
       "idle_credit": test_idle_credit();
