@@ -1451,33 +1451,33 @@ module ck_inject_tb;
     if (data_seen != data_before) fail($sformatf("DATA sent %s", what));
   endtask
 
-  task automatic resp_check();
-    ck_ptype_e       kinds   [3] = '{PT_ACK, PT_NACK, PT_CTS};
-    // Message k meets answers from another node and message 3 + k its disabled connection.
-    int unsigned     conns   [6] = '{3, 5, 1, 4, 6, 2};
-    int unsigned     lengths [6] = '{512, 200, 4096, 300, 64, 2000};
-    int unsigned     ids     [6];
-    longint unsigned answered[6];
+  // The answer kind of message k in these tests, and its connection and length. Message k and
+  // message 3 + k take the same kind.
+  localparam ck_ptype_e RESP_KINDS[3] = '{PT_ACK, PT_NACK, PT_CTS};
+  localparam int unsigned RESP_CONNS[6] = '{3, 5, 1, 4, 6, 2};
+  localparam int unsigned RESP_LENGTHS[6] = '{512, 200, 4096, 300, 64, 2000};
+
+  // Every message waits for its answer: eager ones fully sent, rendezvous ones with the RTS out
+  task automatic wait_for_answers(output int unsigned ids[6]);
     longint unsigned start;
-    int unsigned     resp_total;
-    int unsigned     cts_total;
-    int unsigned     data_before;
-    foreach (conns[k]) begin
+    // The gated driver pauses after a burst until the unit is idle, which it never is while a
+    // message waits for its answer, so the six commands are offered in one burst.
+    if (gated) burst_left = $size(ids);
+    foreach (ids[k]) begin
       ids[k] = msgs.size();
-      add_msg(k % 4, conns[k], 64'h100_0000 + 64'h10_0000 * k, 64'hB000_0000 + 64'h10_0000 * k,
-              lengths[k]);
+      add_msg(k % 4, RESP_CONNS[k], 64'h100_0000 + 64'h10_0000 * k,
+              64'hB000_0000 + 64'h10_0000 * k, RESP_LENGTHS[k]);
       msgs[ids[k]].fixed = 1;
       msgs[ids[k]].fate_set = 1;
-      msgs[ids[k]].fate = kinds[k%3] == PT_NACK ? ST_NACK : ST_OK;
+      msgs[ids[k]].fate = RESP_KINDS[k%3] == PT_NACK ? ST_NACK : ST_OK;
     end
 
-    // Every message waits for its answer: eager ones fully sent, rendezvous ones with the RTS out
     start = cycle;
     while (cycle < start + 20000) begin
       bit waiting;
       waiting = 1;
       foreach (ids[k]) begin
-        if (msgs[ids[k]].rdv != (kinds[k%3] == PT_CTS)) waiting = 0;
+        if (msgs[ids[k]].rdv != (RESP_KINDS[k%3] == PT_CTS)) waiting = 0;
         else if (msgs[ids[k]].rdv ? !msgs[ids[k]].rts_seen
                                   : msgs[ids[k]].bytes_seen != msgs[ids[k]].length)
           waiting = 0;
@@ -1486,56 +1486,27 @@ module ck_inject_tb;
       @(posedge clk);
     end
     foreach (ids[k]) begin
-      if (msgs[ids[k]].rdv != (kinds[k%3] == PT_CTS))
-        fail($sformatf("message %0d of %0d bytes not sent as expected", ids[k], lengths[k]));
+      if (msgs[ids[k]].rdv != (RESP_KINDS[k%3] == PT_CTS))
+        fail($sformatf("message %0d of %0d bytes not sent as expected", ids[k], RESP_LENGTHS[k]));
       else if (msgs[ids[k]].rdv ? !msgs[ids[k]].rts_seen
                                 : msgs[ids[k]].bytes_seen != msgs[ids[k]].length)
         fail($sformatf("message %0d not waiting for its answer", ids[k]));
       if (msgs[ids[k]].rdv) take_tracker(ids[k]);
     end
-    if (errors != 0) return;
-    resp_total  = resp_drops;
-    cts_total   = cts_drop_seen;
-    data_before = data_seen;
+  endtask
 
-    // Answers from another node
-    for (int k = 0; k < 3; k++) begin
-      for (int dimension = 0; dimension < 3; dimension++) begin
-        answer_t a;
-        a = answer_of(ids[k], kinds[k]);
-        a.resp.dst = other_node(sconn[conns[k]].dst, dimension);
-        a.refused = 1;
-        expect_drop(a, $sformatf("source %0d.%0d.%0d instead of %0d.%0d.%0d", a.resp.dst.x,
-                                 a.resp.dst.y, a.resp.dst.z, sconn[conns[k]].dst.x,
-                                 sconn[conns[k]].dst.y, sconn[conns[k]].dst.z));
-      end
-    end
-
-    // Answers from the right node on disabled connections
-    @(negedge clk);
-    for (int k = 3; k < 6; k++) sconn[conns[k]].enable = 1'b0;
-    repeat (2) @(posedge clk);
-    for (int k = 3; k < 6; k++) begin
-      answer_t a;
-      a = answer_of(ids[k], kinds[k-3]);
-      a.refused = 1;
-      expect_drop(a, $sformatf("connection %0d disabled", conns[k]));
-    end
-    repeat (DROP_QUIET) @(posedge clk);
-    check_unanswered(ids, data_before, "after answers that fail the connection check");
-    if (resp_drops - resp_total != 8 || cts_drop_seen - cts_total != 4)
-      fail($sformatf("%0d resp_drop and %0d cts_drop for the refused answers, expected 8 and 4",
-                     resp_drops - resp_total, cts_drop_seen - cts_total));
-
-    // The right answers once every connection is enabled again
-    @(negedge clk);
-    for (int k = 3; k < 6; k++) sconn[conns[k]].enable = 1'b1;
-    repeat (2) @(posedge clk);
+  // The right answers complete the messages, a CTS after its DATA with an ACK, and nothing more
+  // is dropped.
+  task automatic answer_from_node(input int unsigned ids[6], input int unsigned data_before);
+    longint unsigned answered[6];
+    longint unsigned start;
+    int unsigned     resp_total;
+    int unsigned     cts_total;
     check_unanswered(ids, data_before, "before the answers from the right node");
     resp_total = resp_drops;
     cts_total  = cts_drop_seen;
     foreach (ids[k]) begin
-      show_answer(answer_of(ids[k], kinds[k%3]));
+      show_answer(answer_of(ids[k], RESP_KINDS[k%3]));
       answered[k] = cycle;
     end
     foreach (ids[k]) begin
@@ -1554,7 +1525,7 @@ module ck_inject_tb;
     foreach (ids[k]) begin
       if (!msgs[ids[k]].completed) continue;
       $display("message %0d on connection %0d: %s, %0d cycles after the answer from its node",
-               ids[k], conns[k], msgs[ids[k]].done_status.name(),
+               ids[k], RESP_CONNS[k], msgs[ids[k]].done_status.name(),
                longint'(msgs[ids[k]].done_cycle - answered[k]));
       if (msgs[ids[k]].done_cycle < answered[k])
         fail($sformatf("message %0d completed before the answer from its node", ids[k]));
@@ -1563,6 +1534,151 @@ module ck_inject_tb;
     if (resp_drops != resp_total || cts_drop_seen != cts_total)
       fail($sformatf("%0d resp_drop and %0d cts_drop for answers from the right node",
                      resp_drops - resp_total, cts_drop_seen - cts_total));
+  endtask
+
+  // The drops counted since the given totals, checked after a quiet stretch
+  task automatic check_drop_totals(input int unsigned resp_total, input int unsigned cts_total,
+                                   input int unsigned resp_expected,
+                                   input int unsigned cts_expected, input string what);
+    if (resp_drops - resp_total != resp_expected || cts_drop_seen - cts_total != cts_expected)
+      fail($sformatf("%0d resp_drop and %0d cts_drop for %s, expected %0d and %0d",
+                     resp_drops - resp_total, cts_drop_seen - cts_total, what, resp_expected,
+                     cts_expected));
+  endtask
+
+  // Message k meets answers from another node and message 3 + k its disabled connection.
+  task automatic resp_check();
+    int unsigned ids[6];
+    int unsigned resp_total;
+    int unsigned cts_total;
+    int unsigned data_before;
+    wait_for_answers(ids);
+    if (errors != 0) return;
+    resp_total  = resp_drops;
+    cts_total   = cts_drop_seen;
+    data_before = data_seen;
+
+    // Answers from another node
+    for (int k = 0; k < 3; k++) begin
+      for (int dimension = 0; dimension < 3; dimension++) begin
+        answer_t a;
+        a = answer_of(ids[k], RESP_KINDS[k]);
+        a.resp.dst = other_node(sconn[RESP_CONNS[k]].dst, dimension);
+        a.refused = 1;
+        expect_drop(a, $sformatf("source %0d.%0d.%0d instead of %0d.%0d.%0d", a.resp.dst.x,
+                                 a.resp.dst.y, a.resp.dst.z, sconn[RESP_CONNS[k]].dst.x,
+                                 sconn[RESP_CONNS[k]].dst.y, sconn[RESP_CONNS[k]].dst.z));
+      end
+    end
+
+    // Answers from the right node on disabled connections
+    @(negedge clk);
+    for (int k = 3; k < 6; k++) sconn[RESP_CONNS[k]].enable = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int k = 3; k < 6; k++) begin
+      answer_t a;
+      a = answer_of(ids[k], RESP_KINDS[k-3]);
+      a.refused = 1;
+      expect_drop(a, $sformatf("connection %0d disabled", RESP_CONNS[k]));
+    end
+    repeat (DROP_QUIET) @(posedge clk);
+    check_unanswered(ids, data_before, "after answers that fail the connection check");
+    check_drop_totals(resp_total, cts_total, 8, 4, "the refused answers");
+
+    // The right answers once every connection is enabled again
+    @(negedge clk);
+    for (int k = 3; k < 6; k++) sconn[RESP_CONNS[k]].enable = 1'b1;
+    repeat (2) @(posedge clk);
+    answer_from_node(ids, data_before);
+  endtask
+
+  // ANSWERS OF A REPLACED GENERATION
+  // Software writes a new generation into the table entry of each waiting message's connection
+  // without resetting it. The message keeps the generation it was issued with, so its ACK, NACK
+  // or CTS now fails the connection check and must be dropped and counted, and the message must
+  // go on waiting. Once the old generation is written back, the same answers pass and complete
+  // the messages with their own status.
+  task automatic resp_gen();
+    int unsigned      ids        [6];
+    logic [GEN_W-1:0] issued_gen [6];
+    logic [GEN_W-1:0] written_gen[6];
+    int unsigned      resp_total;
+    int unsigned      cts_total;
+    int unsigned      data_before;
+    wait_for_answers(ids);
+    if (errors != 0) return;
+    resp_total  = resp_drops;
+    cts_total   = cts_drop_seen;
+    data_before = data_seen;
+
+    // Messages 0 to 2 see the next generation and messages 3 to 5 one eight away.
+    @(negedge clk);
+    foreach (ids[k]) begin
+      issued_gen[k] = msgs[ids[k]].gen;
+      if (issued_gen[k] != sconn[RESP_CONNS[k]].gen)
+        fail($sformatf("message %0d issued with generation %0d, table holds %0d", ids[k],
+                       issued_gen[k], sconn[RESP_CONNS[k]].gen));
+      written_gen[k] = k < 3 ? issued_gen[k] + 1'b1 : issued_gen[k] ^ GEN_W'(8);
+      sconn[RESP_CONNS[k]].gen = written_gen[k];
+    end
+    repeat (2) @(posedge clk);
+    foreach (ids[k]) begin
+      answer_t a;
+      a = answer_of(ids[k], RESP_KINDS[k%3]);
+      if (a.resp.gen != issued_gen[k]) fail("answer not of the message's generation");
+      a.refused = 1;
+      expect_drop(a, $sformatf("generation %0d, table rewritten to %0d", a.resp.gen,
+                               written_gen[k]));
+    end
+    repeat (DROP_QUIET) @(posedge clk);
+    check_unanswered(ids, data_before, "after answers of a replaced generation");
+    check_drop_totals(resp_total, cts_total, 4, 2, "answers of a replaced generation");
+
+    // The right answers once the old generations are written back
+    @(negedge clk);
+    foreach (ids[k]) sconn[RESP_CONNS[k]].gen = issued_gen[k];
+    repeat (2) @(posedge clk);
+    answer_from_node(ids, data_before);
+  endtask
+
+  // REQUEST TYPES ON THE RESPONSE INPUT
+  // Each waiting message is shown every request type with the fields of its own answer, as if a
+  // request had come on a response VC. Each must be dropped and counted once on resp_drop, never
+  // as cts_drop, and must change nothing: no completion, no DATA, no packet sent. The right
+  // answers then complete the messages with their own status.
+  task automatic resp_type();
+    ck_ptype_e   requests[4] = '{PT_EAGER_FIRST, PT_EAGER_NEXT, PT_RTS, PT_DATA};
+    int unsigned ids[6];
+    int unsigned resp_total;
+    int unsigned cts_total;
+    int unsigned data_before;
+    int unsigned packets_before;
+    wait_for_answers(ids);
+    if (errors != 0) return;
+    resp_total     = resp_drops;
+    cts_total      = cts_drop_seen;
+    data_before    = data_seen;
+    packets_before = packets_seen;
+
+    foreach (requests[r]) begin
+      foreach (ids[k]) begin
+        answer_t   a;
+        ck_ptype_e kind;
+        kind = RESP_KINDS[k%3];
+        a = answer_of(ids[k], kind);
+        a.resp.ptype = requests[r];
+        a.refused = 1;
+        expect_drop(a, $sformatf("in place of its %s", kind.name()));
+      end
+    end
+    repeat (DROP_QUIET) @(posedge clk);
+    check_unanswered(ids, data_before, "after request types on the response input");
+    check_drop_totals(resp_total, cts_total, 24, 0, "request types on the response input");
+    if (packets_seen != packets_before)
+      fail($sformatf("%0d packets sent after request types on the response input",
+                     packets_seen - packets_before));
+
+    answer_from_node(ids, data_before);
   endtask
 
   // A connection is reset while the unit is idle, so its numbering has to restart at zero.
@@ -2100,7 +2216,7 @@ module ck_inject_tb;
         resp_delay_max = 10;
         timeout_cycles = 3000;
       end
-      "resp_check": begin
+      "resp_check", "resp_gen", "resp_type": begin
         adaptive = 1;
         eager_max = 1024;
         read_latency = 4;
@@ -2169,6 +2285,8 @@ module ck_inject_tb;
       "rdv_full": rdv_full();
       "rdv_late": rdv_late();
       "resp_check": resp_check();
+      "resp_gen": resp_gen();
+      "resp_type": resp_type();
       "rdv_throughput": rdv_throughput();
       "sconn_reset_data": sconn_reset_data();
       "header_burst": header_burst();
