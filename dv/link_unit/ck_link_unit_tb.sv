@@ -625,6 +625,455 @@ module ck_link_unit_tb;
     end
   endtask
 
+  // SIDEBAND RULES
+  // Used by the tests that set sideband_checks, which drive enable at the falling edge. Each value
+  // is sampled at the rising edge that ends its cycle, so cycle numbers match the test's reads.
+  // The link goes down at the edge after the enable clears, and a word is chosen two cycles
+  // before it leaves, so words may still leave in the two cycles after the clear.
+  bit sideband_checks;
+  logic [NUM_SIDES-1:0] enable_before;  // enable in the cycle before
+  int unsigned disabled_for[NUM_SIDES];  // cycles in a row, this one too
+  logic [NUM_SIDES-1:0] lp_req_before;
+  logic [NUM_SIDES-1:0] lp_ack_before;
+  bit ack_in_pulse[NUM_SIDES];  // lp_ack seen since lp_req rose
+  int unsigned lp_req_rises[NUM_SIDES];
+  longint unsigned req_rise_at[NUM_SIDES];
+  longint unsigned req_fall_at[NUM_SIDES];
+  longint unsigned ack_rise_at[NUM_SIDES];
+  longint unsigned ack_fall_at[NUM_SIDES];
+  longint unsigned train_at[NUM_SIDES];  // last TRAIN word on phy_tx
+
+  always @(posedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      if (rst_n[side] && sideband_checks) begin
+        ck_ctl_word_t word;
+        word = ck_ctl_word_t'(phy_tx[side].word.data);
+        if (phy_tx[side].lp_req && !lp_req_before[side]) begin
+          lp_req_rises[side]++;
+          req_rise_at[side]  = cycle;
+          ack_in_pulse[side] = 1'b0;
+          if (!enable_before[side]) begin
+            $error("[%0d] side %0d raised lp_req with its enable clear in the cycle before", cycle,
+                   side);
+            errors++;
+          end
+        end
+        if (phy_tx[side].lp_req && phy_rx[side].lp_ack && !ack_in_pulse[side]) begin
+          ack_in_pulse[side] = 1'b1;
+          ack_rise_at[side]  = cycle;
+        end
+        if (!phy_tx[side].lp_req && lp_req_before[side]) begin
+          req_fall_at[side] = cycle;
+          if (!ack_in_pulse[side] && cycle - req_rise_at[side] < 256) begin
+            $error("[%0d] side %0d dropped lp_req %0d cycles after it rose, before lp_ack rose",
+                   cycle, side, cycle - req_rise_at[side]);
+            errors++;
+          end
+        end
+        if (!phy_rx[side].lp_ack && lp_ack_before[side]) ack_fall_at[side] = cycle;
+        disabled_for[side] = enable[side] ? 0 : disabled_for[side] + 1;
+        if (phy_tx[side].valid && disabled_for[side] > 3) begin
+          $error("[%0d] side %0d sent a word (%s, sequenced %0d) with its enable clear", cycle,
+                 side, word.ctl.name(), evt[side].flit_tx);
+          errors++;
+        end
+        if (phy_tx[side].valid && !evt[side].flit_tx && word.ctl == CTL_TRAIN) begin
+          train_at[side] = cycle;
+        end
+      end
+      enable_before[side] = enable[side];
+      lp_req_before[side] = rst_n[side] && phy_tx[side].lp_req;
+      lp_ack_before[side] = rst_n[side] && phy_rx[side].lp_ack;
+    end
+  end
+
+  function automatic bit rx_control(input int unsigned side, input ck_ctl_e ctl);
+    ck_ctl_word_t word;
+    word = ck_ctl_word_t'(phy_rx[side].word.data);
+    return phy_rx[side].valid && word.ctl == ctl && phy_rx[side].word.side == ck_sideword(
+        phy_rx[side].word.data, '0, WK_CTRL
+    );
+  endfunction
+
+  // ENABLE IN LOW POWER
+  // Rounds of these tests start with both links up and idle, with manual power controls at rest.
+  // Both must stay idle for longer than a round trip, because a word already chosen (a REPLAY
+  // after a wake) ends the partner's handshake when it arrives.
+  task automatic settle(input string what);
+    int unsigned waited;
+    int unsigned quiet;
+    @(negedge clk);
+    enable = '1;
+    manual_ctl = '0;
+    waited = 0;
+    quiet = 0;
+    while (waited < 5000 && quiet < 64) begin
+      @(negedge clk);
+      waited++;
+      if (status[0].state == LINK_UP && status[1].state == LINK_UP && pwr[0].state == PWR_ON
+          && pwr[1].state == PWR_ON && pwr[0].idle && pwr[1].idle) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    if (quiet < 64) begin
+      $error("%s: links not up and idle %0d cycles after the enables were set", what, waited);
+      errors++;
+    end
+    $display("[%0d] %s", cycle, what);
+  endtask
+
+  task automatic wait_until_cycle(input longint unsigned last);
+    while (cycle < last) @(negedge clk);
+  endtask
+
+  // Lock at side 0 falls for the given cycles. Returns in the first cycle without lock.
+  task automatic drop_side0_lock(input int unsigned length, output longint unsigned fall);
+    int unsigned waited;
+    u_phy.drop_lock(1, length);
+    waited = 0;
+    while (phy_rx[0].lock && waited < 50) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (phy_rx[0].lock) begin
+      $error("lock at side 0 did not fall");
+      errors++;
+    end
+    fall = cycle;
+  endtask
+
+  // Returns in the cycle in which lp_req of the side rises, or after the limit
+  task automatic wait_lp_req(input int unsigned side, input int unsigned limit, input string what);
+    int unsigned waited;
+    waited = 0;
+    while (!phy_tx[side].lp_req && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!phy_tx[side].lp_req) begin
+      $error("%s: side %0d did not raise lp_req within %0d cycles", what, side, limit);
+      errors++;
+    end
+  endtask
+
+  // A link that had to wake while lp_req waited for lp_ack drops lp_req two cycles after lp_ack
+  // rises. Called at least four cycles after lp_ack rose.
+  task automatic check_drop_after_ack(input int unsigned side, input longint unsigned rise,
+                                      input string what);
+    if (req_rise_at[side] != rise || !ack_in_pulse[side]) begin
+      $error("%s: side %0d saw no lp_ack for the lp_req raised in cycle %0d", what, side, rise);
+      errors++;
+    end else if (req_fall_at[side] <= rise) begin
+      $error("%s: side %0d still holds lp_req, lp_ack rose in cycle %0d", what, side,
+             ack_rise_at[side]);
+      errors++;
+    end else if (req_fall_at[side] != ack_rise_at[side] + 2) begin
+      $error("%s: side %0d dropped lp_req in cycle %0d, lp_ack rose in cycle %0d", what, side,
+             req_fall_at[side], ack_rise_at[side]);
+      errors++;
+    end
+  endtask
+
+  // After the wake the PHY lets lp_ack fall and the link trains on it.
+  task automatic check_trains(input int unsigned side, input longint unsigned after,
+                              input string what);
+    int unsigned waited;
+    waited = 0;
+    while (waited < 400 && !(ack_fall_at[side] > after && train_at[side] > ack_fall_at[side])) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == 400) begin
+      $error("%s: side %0d sent no TRAIN word after lp_ack fell (cycle %0d)", what, side,
+             ack_fall_at[side]);
+      errors++;
+    end
+  endtask
+
+  // Status DOWN and port state ON in every cycle from the first given one to the end of the
+  // clear. The status may lag the drop of lp_req by one cycle.
+  task automatic hold_disabled(input int unsigned side, input longint unsigned last,
+                               input longint unsigned down_from, input string what);
+    bit reported;
+    reported = 1'b0;
+    while (cycle < last) begin
+      @(negedge clk);
+      if (cycle >= down_from && !reported
+          && (status[side].state != LINK_DOWN || pwr[side].state != PWR_ON)) begin
+        $error("%s: side %0d disabled shows status %s and port state %s in cycle %0d", what, side,
+               status[side].state.name(), pwr[side].state.name(), cycle);
+        errors++;
+        reported = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic wait_both_low(input string what);
+    int unsigned waited;
+    waited = 0;
+    while (waited < 2000 && !(pwr[0].state == PWR_LOW && pwr[1].state == PWR_LOW
+           && phy_rx[0].lp_ack && phy_rx[1].lp_ack)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == 2000) begin
+      $error("%s: both sides not in low power after 2000 cycles", what);
+      errors++;
+    end
+  endtask
+
+  // The PHY is slow to reach low power, and side 0's enable clears for a few cycles while lp_req
+  // waits for lp_ack. With keep_clear the enable stays clear until well after lp_ack rose.
+  task automatic entry_clear_round(input int unsigned position, input int unsigned length,
+                                   input bit keep_clear);
+    string           what;
+    longint unsigned rise;
+    longint unsigned restored;
+    int unsigned     waited;
+    bit              reached;
+    what = $sformatf("clear %0d cycles after lp_req for %0d", position, keep_clear ? 0 : length);
+    settle(what);
+    side0_request(what);
+    wait_lp_req(0, 200, what);
+    rise = cycle;
+    wait_until_cycle(rise + position);
+    reached   = phy_tx[0].lp_req && !phy_rx[0].lp_ack;
+    enable[0] = 1'b0;
+    if (!keep_clear) begin
+      wait_until_cycle(rise + position + length);
+      enable[0] = 1'b1;
+    end
+    restored = cycle;
+
+    waited   = 0;
+    while (waited < 400 && !(req_rise_at[0] == rise && ack_in_pulse[0])) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!keep_clear && ack_rise_at[0] <= restored) reached = 1'b0;
+    wait_until_cycle(ack_rise_at[0] + 4);
+    check_drop_after_ack(0, rise, what);
+    if (keep_clear) begin
+      hold_disabled(0, ack_rise_at[0] + 60, ack_rise_at[0] + 3, what);
+      @(negedge clk);
+      enable[0] = 1'b1;
+      restored  = cycle;
+    end
+    check_trains(0, rise, what);
+    wait_up(5000, what);
+
+    // The partner saw wake_det during its own entry, so it also drops two cycles after lp_ack.
+    if (req_rise_at[1] > rise) check_drop_after_ack(1, req_rise_at[1], what);
+    else begin
+      $error("%s: side 1 did not enter", what);
+      errors++;
+    end
+    if (!reached) begin
+      $error("%s: the clear did not fall between lp_req and lp_ack", what);
+      errors++;
+    end
+  endtask
+
+  // Both sides in low power, then one side's enable clears for length cycles.
+  task automatic low_clear_round(input int unsigned side, input int unsigned length);
+    string           what;
+    longint unsigned cleared;
+    bit              reached;
+    what = $sformatf("side %0d clear in low power for %0d", side, length);
+    settle(what);
+    side0_request(what);
+    wait_both_low(what);
+    wait_cycles(20);
+    @(negedge clk);
+    reached = phy_tx[side].lp_req && phy_rx[side].lp_ack && pwr[side].state == PWR_LOW
+        && status[side].state == LINK_LOW;
+    enable[side] = 1'b0;
+    cleared = cycle;
+    @(negedge clk);
+    if (phy_tx[side].lp_req || pwr[side].state == PWR_LOW) begin
+      $error("%s: side %0d has lp_req %0d and port state %s in the cycle after the clear", what,
+             side, phy_tx[side].lp_req, pwr[side].state.name());
+      errors++;
+    end
+    hold_disabled(side, cleared + length, cleared + 2, what);
+    enable[side] = 1'b1;
+    check_trains(side, cleared, what);
+    wait_up(5000, what);
+    if (!reached) begin
+      $error("%s: side %0d was not in low power at the clear", what, side);
+      errors++;
+    end
+  endtask
+
+  // Lock at side 0 stays low, so the link trains and probes its partner once the lock has been
+  // low for 1,024 cycles. A negative offset clears the enable before the probe would raise
+  // lp_req, -1 in the last cycle before it.
+  int probe_offset;  // probe rise after the lock fell, measured with the enable set
+
+  task automatic probe_clear_round(input int offset, input int unsigned length, output bit reached);
+    string           what;
+    longint unsigned fall;
+    int unsigned     rises;
+    what = $sformatf("clear %0d cycles from the probe for %0d", offset, length);
+    settle(what);
+    drop_side0_lock(probe_offset + length + 100, fall);
+    wait_until_cycle(longint'(fall) + probe_offset + offset);
+    reached = !phy_rx[0].lock && status[0].state == LINK_TRAIN && (offset >= 0
+        || !phy_tx[0].lp_req);
+    enable[0] = 1'b0;
+    rises = lp_req_rises[0];
+    wait_until_cycle(cycle + length);
+    if (offset < 0 && lp_req_rises[0] != rises) begin
+      $error("%s: side 0 raised lp_req in cycle %0d while disabled", what, req_rise_at[0]);
+      errors++;
+    end
+    enable[0] = 1'b1;
+    if (!reached) begin
+      $error("%s: side 0 was not training with lock low at the clear", what);
+      errors++;
+    end
+  endtask
+
+  // Entry handshake from side 0's LP_REQ. Sweep rounds clear one side's enable some cycles after
+  // the handshake word that side sent, LP_REQ for side 0 and LP_ACK for side 1, and sort the
+  // round by what the side had received and whether lp_req had risen.
+  typedef enum int {
+    CLEAR_WAITING,   // before the answer (LP_ACK at side 0, lock low at side 1)
+    CLEAR_ACTING,    // answer received, lp_req not yet decided
+    CLEAR_DECIDING,  // last cycle before lp_req would rise
+    CLEAR_RAISED,    // lp_req already high
+    CLEAR_KINDS
+  } clear_kind_e;
+
+  int unsigned clear_rounds[NUM_SIDES][CLEAR_KINDS];
+
+  // The answer is LP_ACK for the requester and lock falling for the responder.
+  function automatic bit answered_now(input int unsigned side);
+    return side == 0 ? rx_control(0, CTL_LP_ACK) : !phy_rx[1].lock;
+  endfunction
+
+  // Cycles from the side's own handshake word to its answer and to its lp_req, from a round
+  // with the enable set.
+  task automatic handshake_times(input int unsigned side, output int unsigned answer,
+                                 output int unsigned raise);
+    longint unsigned sent;
+    longint unsigned answered;
+    int unsigned     waited;
+    settle("reference handshake");
+    side0_request("reference handshake");
+    if (side == 1) wait_word(1, CTL_LP_ACK, 200, "reference handshake");
+    sent = cycle;
+    answered = 0;
+    waited = 0;
+    while (!phy_tx[side].lp_req && waited < 200) begin
+      if (answered == 0 && answered_now(side)) begin
+        answered = cycle;
+      end
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == 200 || answered == 0) begin
+      $error("reference handshake of side %0d: no answer or no lp_req", side);
+      errors++;
+    end
+    answer = int'(answered - sent);
+    raise  = int'(cycle - sent);
+    $display("side %0d: answer %0d and lp_req %0d cycles after its handshake word", side, answer,
+             raise);
+    wait_both_low("reference handshake");
+    manual_ctl[0].wake = 1'b1;
+    wait_up(5000, "reference handshake");
+  endtask
+
+  task automatic handshake_clear_round(input int unsigned side, input int unsigned position,
+                                       input int unsigned answer_to_raise);
+    string           what;
+    longint unsigned sent;
+    longint unsigned answered;
+    longint unsigned cleared;
+    int unsigned     rises_before  [NUM_SIDES];
+    int unsigned     entries_before[NUM_SIDES];
+    bit              raised;
+    clear_kind_e     kind;
+    what = $sformatf("side %0d clear %0d cycles after its handshake word", side, position);
+    settle(what);
+    for (int other = 0; other < NUM_SIDES; other++) begin
+      rises_before[other]   = lp_req_rises[other];
+      entries_before[other] = lp_entries[other];
+    end
+    side0_request(what);
+    if (side == 1) wait_word(1, CTL_LP_ACK, 200, what);
+    sent = cycle;
+    answered = 0;
+    while (cycle < sent + position) begin
+      if (answered == 0 && answered_now(side)) begin
+        answered = cycle;
+      end
+      @(negedge clk);
+    end
+    if (answered == 0 && answered_now(side)) begin
+      answered = cycle;
+    end
+    raised = phy_tx[side].lp_req;
+    enable[side] = 1'b0;
+    cleared = cycle;
+
+    // The answer still arrives at a disabled side, so every round can be sorted.
+    while (cycle < cleared + 48) begin
+      @(negedge clk);
+      if (answered == 0 && answered_now(side)) begin
+        answered = cycle;
+      end
+      if (!raised && cycle >= cleared + 2 && (status[side].state != LINK_DOWN
+          || pwr[side].state != PWR_ON)) begin
+        $error("%s: side %0d disabled shows status %s and port state %s in cycle %0d", what, side,
+               status[side].state.name(), pwr[side].state.name(), cycle);
+        errors++;
+        break;
+      end
+    end
+    if (raised) begin
+      check_drop_after_ack(side, req_rise_at[side], what);
+      hold_disabled(side, cycle + 20, ack_rise_at[side] + 3, what);
+    end else begin
+      wait_until_cycle(cleared + 48);
+      if (lp_req_rises[side] != rises_before[side] || lp_entries[side] != entries_before[side])
+      begin
+        $error("%s: side %0d raised lp_req or entered after its enable cleared", what, side);
+        errors++;
+      end
+    end
+
+    @(negedge clk);
+    enable[side] = 1'b1;
+    // A requester left alone in low power is woken by demand, which saves the partner's probe.
+    if (side == 1) manual_ctl[0].wake = 1'b1;
+    wait_up(5000, what);
+    if (!raised && side == 0 && lp_req_rises[1] != rises_before[1]) begin
+      $error("%s: side 1 raised lp_req though side 0 never did", what);
+      errors++;
+    end
+
+    if (answered == 0) begin
+      $error("%s: side %0d never received its answer", what, side);
+      errors++;
+    end else begin
+      if (raised) kind = CLEAR_RAISED;
+      else if (cleared < answered) kind = CLEAR_WAITING;
+      else if (cleared + 1 < answered + answer_to_raise) kind = CLEAR_ACTING;
+      else if (cleared + 1 == answered + answer_to_raise) kind = CLEAR_DECIDING;
+      else begin
+        $error("%s: side %0d has lp_req low %0d cycles after its answer", what, side,
+               cleared - answered);
+        errors++;
+        kind = CLEAR_KINDS;
+      end
+      if (kind != CLEAR_KINDS) clear_rounds[side][kind]++;
+    end
+  endtask
+
   string       test;
   int unsigned seed;
   int unsigned packets;
@@ -655,6 +1104,22 @@ module ck_link_unit_tb;
       crc_errors[side] = 0;
       probes[side] = 0;
       for (int k = 0; k < 4; k++) lp_words[side][k] = 0;
+    end
+    sideband_checks = 1'b0;
+    probe_offset = 0;
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      enable_before[side] = 1'b0;
+      disabled_for[side] = 0;
+      lp_req_before[side] = 1'b0;
+      lp_ack_before[side] = 1'b0;
+      ack_in_pulse[side] = 1'b0;
+      lp_req_rises[side] = 0;
+      req_rise_at[side] = 0;
+      req_fall_at[side] = 0;
+      ack_rise_at[side] = 0;
+      ack_fall_at[side] = 0;
+      train_at[side] = 0;
+      for (int kind = 0; kind < CLEAR_KINDS; kind++) clear_rounds[side][kind] = 0;
     end
     window = 0;
     for (int side = 0; side < NUM_SIDES; side++) begin
@@ -1014,6 +1479,97 @@ module ck_link_unit_tb;
           $error("expected side 0 alone in low power and a wake probe from side 1");
           errors++;
         end
+        final_traffic(20);
+      end
+      // Side 0's enable clears for a few cycles while its lp_req waits for a slow PHY. The clear
+      // must wake the link once lp_ack rises, and the link must then train.
+      "lp_disable_entry": begin
+        manual = '{1'b1, 1'b1};
+        sideband_checks = 1'b1;
+        to_send = '{10, 10};
+        wait_drained(100_000);
+        entry_delay = 40;
+        for (int position = 0; position <= 30; position += position < 6 ? 1 : 6) begin
+          for (int length = 1; length <= 4; length++) entry_clear_round(position, length, 1'b0);
+        end
+        entry_clear_round(0, 0, 1'b1);
+        entry_clear_round(20, 0, 1'b1);
+        entry_delay = 0;
+        settle("end");
+        final_traffic(20);
+      end
+      // Both sides in low power, then one side's enable clears for one cycle up to longer than
+      // the partner's silence limit.
+      "lp_disable_low": begin
+        int unsigned lengths[6] = '{1, 2, 3, 8, 100, 1500};
+        manual = '{1'b1, 1'b1};
+        sideband_checks = 1'b1;
+        to_send = '{10, 10};
+        wait_drained(100_000);
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          foreach (lengths[k]) low_clear_round(side, lengths[k]);
+        end
+        settle("end");
+        final_traffic(20);
+      end
+      // The reference round finds the cycle of the wake probe, and the sweep clears the enable
+      // around it. The last round keeps the enable clear through more than 1,024 cycles of low
+      // lock.
+      "lp_disable_probe": begin
+        longint unsigned fall;
+        bit              reached;
+        bit              decided;
+        manual = '{1'b1, 1'b1};
+        sideband_checks = 1'b1;
+        to_send = '{10, 10};
+        wait_drained(100_000);
+        settle("reference probe");
+        drop_side0_lock(1400, fall);
+        wait_lp_req(0, 1200, "reference probe");
+        probe_offset = int'(cycle - fall);
+        $display("wake probe %0d cycles after lock fell", probe_offset);
+        if (probe_offset < 1024 || probe_offset > 1040) begin
+          $error("wake probe %0d cycles after lock fell, expected 1,024 to 1,040", probe_offset);
+          errors++;
+        end
+        decided = 1'b0;
+        for (int offset = -6; offset <= 2; offset++) begin
+          probe_clear_round(offset, 40, reached);
+          if (offset == -1 && reached) decided = 1'b1;
+        end
+        probe_clear_round(100 - probe_offset, 1600, reached);
+        if (!decided) begin
+          $error("no round cleared the enable in the cycle before the probe");
+          errors++;
+        end
+        settle("end");
+        final_traffic(20);
+      end
+      // Each side's enable clears at every cycle from its own handshake word until just after
+      // its lp_req rises. Every kind of round must have occurred on each side.
+      "lp_disable_handshake": begin
+        int unsigned answer;
+        int unsigned raise;
+        manual = '{1'b1, 1'b1};
+        sideband_checks = 1'b1;
+        to_send = '{10, 10};
+        wait_drained(100_000);
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          handshake_times(side, answer, raise);
+          for (int position = 0; position <= raise + 1; position++) begin
+            handshake_clear_round(side, position, raise - answer);
+          end
+          $display("side %0d rounds: waiting %0d, acting %0d, deciding %0d, raised %0d", side,
+                   clear_rounds[side][CLEAR_WAITING], clear_rounds[side][CLEAR_ACTING],
+                   clear_rounds[side][CLEAR_DECIDING], clear_rounds[side][CLEAR_RAISED]);
+          for (int kind = 0; kind < CLEAR_KINDS; kind++) begin
+            if (clear_rounds[side][kind] == 0) begin
+              $error("side %0d: no round of kind %s", side, clear_kind_e'(kind));
+              errors++;
+            end
+          end
+        end
+        settle("end");
         final_traffic(20);
       end
       "errors": begin
