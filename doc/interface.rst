@@ -690,7 +690,9 @@ input in cycle ``r + 3``, and the credits it carries are on ``tx_credit`` in cyc
 Bring-up
 ~~~~~~~~
 
-A link whose enable bit is clear sends nothing and ignores what it receives. After its own reset
+A link whose enable bit is clear sends nothing and ignores what it receives. When the bit is clear
+from cycle ``c``, the words already chosen may still leave in cycles ``c + 1`` and ``c + 2``, and
+nothing leaves from ``c + 3``. After its own reset
 a link also sends nothing and ignores its input for 1,280 cycles, with status DOWN, so that a
 neighbour can tell this life of the node from the previous one (see Partner reset).
 
