@@ -40,8 +40,8 @@ active-low reset.
   Keepalive carriers, bring-up by training words, loss-of-sync and partner-reset recovery.
 - Low-power idle per link port, entered after the programmed idle count through LP_REQ, LP_ACK,
   LP_NAK and LP_CANCEL words and the PHY power sideband. A request is withdrawn when demand
-  arrives before entry. Wake comes on demand or on the partner's wake, with retraining and
-  replay after wake and wake errors as an interrupt source. A link in low power stops its whole
+  arrives before entry. Wake comes on demand, on the partner's wake or on a cleared enable bit,
+  with retraining and replay after wake and wake errors as an interrupt source. A link in low power stops its whole
   clock. `ck_pwr` gates the clocks of each port's input and output unit and of the allocators,
   idle SRAM banks and replay buffers sleep, and every SRAM macro takes its clock through one gate
   from the free clock. `ck_inject` and `ck_eject` run on clocks gated by their own idle outputs,
@@ -64,7 +64,9 @@ active-low reset.
   in any order by AXI4 writes with WSTRB and releases completions and ACKs in sequence per
   connection. A full tracker answers NACK, and response space is reserved for every request
   credit, so responses always sink. Sequence gaps and message timeouts are detected at both ends.
-  A receive connection reset closes the connection's incomplete entries.
+  A receive connection reset closes the connection's incomplete entries. Requests and
+  responses whose connection is disabled, of another node or of another generation are dropped
+  and counted at both ends.
 - APB registers for identification (block ID and release 0.9), configuration, connection tables,
   power idle count and state, error, power and performance counters (up to three dropped packets
   counted in a cycle) and one interrupt, with the
