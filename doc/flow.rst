@@ -61,7 +61,7 @@ Layout
 
 ``make pnr UNIT=name`` takes one unit of ``ck_icn`` at its full size through the stock OpenROAD flow
 on ASAP7, from synthesis to the routed and extracted layout, under ``build/pnr/results/asap7/name``.
-The whole block has 707,131 cells after ``make synth`` of ``fa7465c``, far past the 40,000 up to
+The whole block has 710,322 cells after ``make synth`` of ``28471a0``, far past the 40,000 up to
 which a block is laid out whole, and is laid out unit by unit. Every run uses ``syn/pnr.mk``, which
 takes a unit or a reduced-size top (see Reduced sizes) by name, and the same ``syn/constraints.sdc``
 as ``make synth``. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
@@ -172,15 +172,15 @@ We note some limits of the unit runs:
 Results
 ~~~~~~~
 
-The runs below were made with the present constraints on ``fa7465c``, whose RTL of each unit is
-that of the present design. The reduced tops are described under Reduced sizes. Cells are counted without fill, tap and decap cells, with hold buffers, and
+The runs below were made with the present constraints on ``fa7465c``, and that of ``ck_link`` on
+``28471a0``. The RTL of each unit is that of the present design. The reduced tops are described under Reduced sizes. Cells are counted without fill, tap and decap cells, with hold buffers, and
 the area includes the macros. Slack is in picoseconds, from the extracted layout.
 
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 unit          cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing            result
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 ck_pwr         1,769     219.3  44.3 %     628.2      7.5    1008.5      2.6  routed, 0 DRC      pass
-ck_link       17,492   3,981.0  28.0 %    1061.0     43.4    1201.2      0.8  routed, 0 DRC      pass
+ck_link       17,669   3,999.9  28.1 %    1128.6     30.2    1234.2     12.4  routed, 0 DRC      pass
 ck_swalloc    31,627   3,337.6  43.1 %       7.1     18.3     710.8      2.5  routed, 0 DRC      pass
 ck_obuf        9,906   1,315.0  45.5 %     389.9     29.4    1170.5      3.1  routed, 0 DRC      pass
 ck_ibuf       20,077   7,908.3  36.9 %     210.1     27.5     806.9      5.1  routed, 0 DRC      pass
@@ -199,7 +199,7 @@ The commands and run times, from the start of synthesis to the end of the report
 unit          command                                                                   run time
 ============  ========================================================================  ========
 ck_pwr        ``make pnr UNIT=ck_pwr NUM_CORES=2``                                      9 min
-ck_link       ``make pnr UNIT=ck_link NUM_CORES=2 CORE_UTIL=25 PLACE_DENS=0.45``        66 min
+ck_link       ``make pnr UNIT=ck_link NUM_CORES=3 CORE_UTIL=25 PLACE_DENS=0.45``        37 min
               ``HOLD_MARGIN_GRT=25``
 ck_swalloc    ``make pnr UNIT=ck_swalloc NUM_CORES=3``                                  99 min
 ck_obuf       ``make pnr UNIT=ck_obuf NUM_CORES=2``                                     33 min
@@ -210,7 +210,11 @@ ck_inject_r   ``make pnr UNIT=ck_inject_reduced NUM_CORES=3 CORE_UTIL=30``      
               ``PLACE_DENS=0.45``
 ============  ========================================================================  ========
 
-``ck_ibuf`` ran to global routing on three cores and was routed on four, and its run time leaves
+The repairs of ``ck_link`` added 1,010 hold buffers after clock tree synthesis and 2,917 after
+global routing, and detailed routing took 25 minutes and five iterations (3,219 violations after
+the first, then 380, 235, 10 and none), with a peak of 8.1 GB. The ``ck_link`` of ``fa7465c``
+(17,492 cells, setup +1,061.0 and +1,201.2 ps, hold +43.4 and +0.8 ps) passed in 66 minutes on
+two cores. ``ck_ibuf`` ran to global routing on three cores and was routed on four, and its run time leaves
 out the wait between. The repairs added 1,416 hold buffers after clock tree synthesis and 1,973
 after global routing, and detailed routing took 18 minutes and five iterations (5,254
 violations after the first, then 643, 516, 22 and none), with a peak of 9.2 GB. The detailed
@@ -430,7 +434,7 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   land.
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
-The whole block after synthesis (``make synth`` of ``fa7465c``, 54 minutes) has the following
+The whole block after synthesis (``make synth`` of ``28471a0``, 37 minutes) has the following
 cells per unit, with macros counted as cells and included in the area. The slack is that of the
 worst setup path ending in the unit at WC, and for ``ck_xbar``, which has no registers, of the
 worst path through it.
@@ -438,26 +442,28 @@ worst path through it.
 ==========  =========  =======  ==========  ==========
 unit        instances  cells    area um2    slack ps
 ==========  =========  =======  ==========  ==========
-ck_inject           1  162,370    24,439.3       408.4
-ck_ibuf             8  121,904    59,494.3       876.3
-ck_eject            1  110,658    17,467.9       992.7
+ck_inject           1  165,515    24,685.8       361.2
+ck_ibuf             8  122,244    59,514.6       876.3
+ck_eject            1  110,095    17,436.2     1,065.5
 ck_vcalloc          1   78,569     8,336.7       486.5
-ck_link             6   74,268    21,121.7     1,527.9
+ck_link             6   74,372    21,125.7     1,573.2
 ck_obuf             8   62,723     8,852.4       599.4
-ck_csr              1   48,179     6,521.7     1,167.9
-ck_swalloc          1   28,228     3,046.6       552.8
+ck_csr              1   47,520     6,454.0     1,154.8
+ck_swalloc          1   29,052     3,151.5       533.0
 ck_xbar             1   13,389     1,506.8     1,242.8
-others                   6,843       820.6       626.4
-total                  707,131   151,607.9       408.4
+others                   6,843       820.6       586.1
+total                  710,322   151,884.2       361.2
 ==========  =========  =======  ==========  ==========
 
-The others are ``ck_router``'s own logic and clock gates (4,202 cells, +626.4 ps), ``ck_pwr``
-(1,496 cells, +1,698.4 ps), and ``ck_icn`` with its reset synchronizer (1,145 cells, +1,090.7 ps
+The others are ``ck_router``'s own logic and clock gates (4,202 cells, +586.1 ps), ``ck_pwr``
+(1,496 cells, +1,698.5 ps), and ``ck_icn`` with its reset synchronizer (1,145 cells, +1,090.7 ps
 on a path from ``cmd_req`` to ``cmd_rsp``). The worst path of the block runs inside
 ``ck_inject``, from its command queue (``head_cmd``) to a message FIFO of its fetch stage, as on
-``097d4ee`` (+491.0 ps, 705,506 cells). On ``b054d32``, before the AXI read port registers, it
+``fa7465c`` (+408.4 ps, 707,131 cells) and ``097d4ee`` (+491.0 ps, 705,506 cells). Units whose
+RTL did not change since ``fa7465c`` (``ck_eject``, ``ck_csr``, ``ck_swalloc``) came out
+a few hundred cells apart between the two runs. On ``b054d32``, before the AXI read port registers, it
 started in ``ck_csr`` and ended at an AXI output through ``ck_inject``, at +352.3 ps. The RTL of
-``fa7465c`` is that of the present design.
+``28471a0`` is that of the present design.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -821,6 +827,7 @@ unit            netlist      cells    macros  instances  build            run   
 ``ck_inject``   ``fa7465c``  161,746       2  1 of 1     1,719 s          6 s    pass
 ``ck_eject``    ``fa7465c``  110,413       1  1 of 1     398 s            3 s    pass
 ``ck_csr``      ``fa7465c``   48,530       0  1 of 1     240 s            3 s    pass
+``ck_link``     ``28471a0``   12,342       1  6 of 6     372 s            5 s    pass
 ==============  ===========  =======  ======  =========  ===============  =====  ====================
 
 The RTL of ``ck_link`` is unchanged since ``fe538fb``, and that of ``ck_inject``, ``ck_eject``
@@ -848,8 +855,9 @@ GATE_UNIT=...``, the ``ck_eject`` build a second time after the first was stoppe
 - An earlier build with a ``ck_link`` netlist and the platform's flop models was stopped after
   75 minutes.
 - ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` of
-  ``fa7465c`` (707,131 cells, 25 macros), whose RTL is that of the present design, in 2 minutes.
-  It passed before on ``097d4ee`` (705,506 cells) and ``b054d32`` (706,629 cells).
+  ``28471a0`` (710,322 cells, 25 macros), whose RTL is that of the present design, in about 3
+  minutes. It passed before on ``fa7465c`` (707,131 cells), ``097d4ee`` (705,506 cells) and
+  ``b054d32`` (706,629 cells).
   Every control output is known from the first cycle of reset through the 71 cycles checked. On
   ``b054d32`` the target took 25 minutes, of which Icarus took about 18 minutes and 7.8 GB to
   compile the netlist and 7 minutes to load and run its 72 cycles. The block is far too slow in

@@ -108,9 +108,12 @@ given under CI time and build options in Measurements and investigations.
 ## Measured results
 
 Each figure is given with the commit it was measured on. The rows of `make test` pass in the
-`.ci/run` of `728655a`, whose RTL is that of the present design. The torus rows were measured on
+`.ci/run` of `9afd771`, whose RTL is that of the present design. The torus rows were measured on
 `1650040` and were not rerun. The RTL has changed since in `ck_csr` (ID register `a9ceaac`,
-two-stage read `c0b47dc`) and `ck_inject` (staging write gate `87b1f66`, R beat load `c1897aa`).
+two-stage read `c0b47dc`), `ck_inject` (staging write gate `87b1f66`, R beat load `c1897aa`,
+response connection check `1fc4070` and `28471a0`) and `ck_link` (cleared enable as a wake cause
+`eb53208` and `28471a0`). The power rows were measured on `fa7465c`, before the last two changes,
+and were not rerun.
 Earlier figures and the runs behind each row are in Measurements and investigations.
 
 | figure | target | measured | on | measured by |
@@ -134,24 +137,24 @@ Earlier figures and the runs behind each row are in Measurements and investigati
 | 4 x 4 x 2 routers and links alone, host ports at line rate | none set | 58.8 % (seed 12) | `1650040` | `net_432_load_12` |
 | routers and links alone with ideal single-channel host ends | none set | 52.2 % (mean of three seeds) | `1650040` | `net_432_axi_b128_load_<seed>` |
 | throughput loss with one flit error per 100,000 on every link | at most 5 % | none (1.3 % gain) | `1650040` | `torus_432_load_errors` (`make torus`) |
-| setup slack at 2,777 ps, slow corner, before placement | at least 0 | +408.4 ps | `fa7465c` | `make synth` |
+| setup slack at 2,777 ps, slow corner, before placement | at least 0 | +361.2 ps | `28471a0` | `make synth` |
 | idle power over power under load | at most 10 % | 14.1 % (5.51 mW idle, 38.99 mW load) | `fa7465c` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.9 % | `fa7465c` | `make power` |
 | idle power without the leakage of sleeping macros over load, outside OpenSTA's model | none set | 6.2 % | `fa7465c` | `make power` |
-| RTL line coverage, every bench but the torus | 90 % | 98.2 % (2,985 of 3,040) | `728655a` | `make coverage` |
-| RTL branch coverage, every bench but the torus | 90 % | 98.2 % (1,062 of 1,082) | `728655a` | `make coverage` |
-| test plan cover points hit | all | 89 of 89 | `728655a` | `make coverage` |
+| RTL line coverage, every bench but the torus | 90 % | 98.3 % (2,993 of 3,044) | `9afd771` | `make coverage` |
+| RTL branch coverage, every bench but the torus | 90 % | 98.2 % (1,062 of 1,082) | `9afd771` | `make coverage` |
+| test plan cover points hit | all | 89 of 89 | `9afd771` | `make coverage` |
 | `.ci/run`, clean clone, two cores | aimed at 30 min, within 120 min | 62 min | `8edb507` | `.ci/run` |
-| `.ci/run`, clean clone, empty HOME, four jobs (`JOBS=4`) beside a layout | none set | 21 min, 404 passed, 0 failed | `728655a` | `.ci/run` |
+| `.ci/run`, clean clone, empty HOME, three jobs (`JOBS=3`) beside two layouts and a synthesis | none set | 32 min, 418 passed, 0 failed | `9afd771` | `.ci/run` |
 
-The two-core run of `8edb507` had 369 rows, and the run of `728655a` had the 404 rows of the
+The two-core run of `8edb507` had 369 rows, and the run of `9afd771` had the 418 rows of the
 present design. Accepted load under adversarial patterns is given under Accepted load per pattern in the
 test plan.
 
 ## Layout
 
 `make pnr` lays out each unit alone from one configuration (`syn/pnr.mk`) and one SDC
-(`syn/constraints.sdc`), on ASAP7 at the WC and BC corners and 2,777 ps. The block has 707,131
+(`syn/constraints.sdc`), on ASAP7 at the WC and BC corners and 2,777 ps. The block has 710,322
 cells after `make synth`, so it is not laid out whole. `ck_inject`, `ck_eject`, `ck_vcalloc` and
 `ck_csr` are past 40,000 cells and are laid out at reduced sizes through the tops of
 `syn/pnr_reduced.sv`, and the other units at full size.
@@ -166,7 +169,7 @@ ideal edge under both. Slack is in picoseconds.
 | `ck_pwr` | `fa7465c` | unchanged | present | default | 1,769 | +628.2 / +1,008.5 | +7.5 / +2.6 | pass |
 | `ck_obuf` | `fa7465c` | unchanged | present | default | 9,906 | +389.9 / +1,170.5 | +29.4 / +3.1 | pass |
 | `ck_xbar` | `58b7a99` | unchanged | ideal edge | `CORE_UTIL=12` | 16,272 | +447 / +873 | +183 / +112 | pass |
-| `ck_link` | `fa7465c` | unchanged | present | `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25` | 17,492 | +1,061.0 / +1,201.2 | +43.4 / +0.8 | pass |
+| `ck_link` | `28471a0` | unchanged | present | `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25` | 17,669 | +1,128.6 / +1,234.2 | +30.2 / +12.4 | pass |
 | `ck_ibuf` | `fa7465c` | unchanged | present | `CORE_UTIL=35 HOLD_MARGIN_GRT=25` | 20,077 | +210.1 / +806.9 | +27.5 / +5.1 | pass |
 | `ck_swalloc` | `fa7465c` | unchanged | present | default | 31,627 | +7.1 / +710.8 | +18.3 / +2.5 | pass |
 | `ck_vcalloc_reduced` | `fa7465c` | unchanged | present | `SYNTH_HIERARCHICAL=0` | 10,615 | +775.4 / +1,101.1 | +17.2 / +2.4 | pass |
@@ -182,8 +185,8 @@ Implementation and test flow.
 
 `make gate-test` runs the two-node test `single` (8 KB each way) once per unit, with the unit's
 netlist from the layout flow's synthesis in place of its RTL in both nodes. Every run that
-passed ended with TEST PASSED, after 1,958 cycles with the netlists of `b054d32` and `fe538fb`
-and 1,951 with those of `fa7465c`, on the RTL of each commit. Build and run are wall-clock
+passed ended with TEST PASSED, after 1,958 cycles with the netlists of `b054d32` and 1,951 with
+those of `fa7465c` and `28471a0`, on the RTL of each commit. Build and run are wall-clock
 times.
 
 | unit | netlist of | RTL since | cells | instances per node | build | run | result |
@@ -193,14 +196,14 @@ times.
 | `ck_xbar` | `b054d32` | unchanged | 13,389 | 1 of 1 | 999 s | 6 s | pass |
 | `ck_swalloc` | `b054d32` | unchanged | 28,677 | 1 of 1 | 1,474 s | 13 s | pass |
 | `ck_ibuf` | `b054d32` | unchanged | 15,374 | 1 of 8 | 1,304 s | 13 s | pass |
-| `ck_link` | `fe538fb` | unchanged | 12,389 | 6 of 6 | 827 s | 3 s | pass |
+| `ck_link` | `28471a0` | unchanged | 12,342 | 6 of 6 | 372 s | 5 s | pass |
 | `ck_csr` | `fa7465c` | unchanged | 48,530 | 1 of 1 | 240 s | 3 s | pass |
 | `ck_vcalloc` | `b054d32` | unchanged | 79,371 | 1 of 1 | 540 s | 5 s | pass |
 | `ck_eject` | `fa7465c` | unchanged | 110,413 | 1 of 1 | 398 s | 3 s | pass |
 | `ck_inject` | `fa7465c` | unchanged | 161,746 | 1 of 1 | 1,719 s | 6 s | pass |
 
-`make gate-reset` passes on the netlist of the whole block from `make synth` of `fa7465c`
-(707,131 cells, 25 macro models) in Icarus. Every control output of `ck_icn` is known from the
+`make gate-reset` passes on the netlist of the whole block from `make synth` of `28471a0`
+(710,322 cells, 25 macro models) in Icarus. Every control output of `ck_icn` is known from the
 first cycle of reset through the 71 cycles checked.
 
 ## Formal proofs
@@ -275,6 +278,10 @@ A section named below is one of Measurements and investigations unless another d
   512-cycle timeout.
 - Planted fault M21 is proved equivalent, not killed, and M06 and M27 are killed only in a unit
   bench, because neither changes the ports of a router or of `ck_icn` (see Planted faults).
+- `make mutants` alone passes M21 on the presence of the proof its waiver names, because the
+  proof itself runs in `make formal`, which `.ci/run` runs in the same pool.
+- A word that arrives in the cycle in which a link's enable bit clears is still acted on, because
+  the receiver reads the link state of the edge before.
 - The starvation bound is proved only at a small size, so at full size it rests on the
   specification's derivation and the router benches' assertion (see Formal proofs).
 - The input buffer proofs are bounded at 8 and 9 steps, because the ninth step of the slot proof
