@@ -172,8 +172,8 @@ We note some limits of the unit runs:
 Results
 ~~~~~~~
 
-The runs below were made with the present constraints on ``fa7465c``, and that of ``ck_link`` on
-``28471a0``. The RTL of each unit is that of the present design. The reduced tops are described under Reduced sizes. Cells are counted without fill, tap and decap cells, with hold buffers, and
+The runs below were made with the present constraints on ``fa7465c``, and those of ``ck_link``
+and ``ck_inject_reduced`` on ``28471a0``. The RTL of each unit is that of the present design. The reduced tops are described under Reduced sizes. Cells are counted without fill, tap and decap cells, with hold buffers, and
 the area includes the macros. Slack is in picoseconds, from the extracted layout.
 
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
@@ -186,7 +186,7 @@ ck_obuf        9,906   1,315.0  45.5 %     389.9     29.4    1170.5      3.1  ro
 ck_ibuf       20,077   7,908.3  36.9 %     210.1     27.5     806.9      5.1  routed, 0 DRC      pass
 ck_vcalloc_r  10,615   1,110.2  42.0 %     775.4     17.2    1101.1      2.4  routed, 0 DRC      pass
 ck_eject_r    50,317   7,600.5  46.6 %     497.3     42.7    1134.6      1.9  routed, 0 DRC      pass
-ck_inject_r   42,683   8,765.9  31.5 %     138.9     14.6    1100.5    -22.8  routed, 0 DRC      fail
+ck_inject_r   42,710   8,774.5  31.5 %     145.9     18.3    1054.9    -28.6  routed, 0 DRC      fail
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 
 ``ck_vcalloc_r``, ``ck_eject_r`` and ``ck_inject_r`` stand for the reduced tops, and the cell
@@ -206,7 +206,7 @@ ck_obuf       ``make pnr UNIT=ck_obuf NUM_CORES=2``                             
 ck_ibuf       ``make pnr UNIT=ck_ibuf NUM_CORES=4 CORE_UTIL=35 HOLD_MARGIN_GRT=25``     30 min
 ck_vcalloc_r  ``make pnr UNIT=ck_vcalloc_reduced NUM_CORES=2 SYNTH_HIERARCHICAL=0``     26 min
 ck_eject_r    ``make pnr UNIT=ck_eject_reduced NUM_CORES=2 HOLD_MARGIN_GRT=25``         88 min
-ck_inject_r   ``make pnr UNIT=ck_inject_reduced NUM_CORES=3 CORE_UTIL=30``              73 min
+ck_inject_r   ``make pnr UNIT=ck_inject_reduced NUM_CORES=3 CORE_UTIL=30``              about 70 min
               ``PLACE_DENS=0.45``
 ============  ========================================================================  ========
 
@@ -721,6 +721,18 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   30 ps applied to these macro pins alone, a hold repair on the extracted parasitics of the
   detailed route, or delay cells placed on the staging write data in the RTL are the ways we see
   to close it. None was run.
+- The present design (``28471a0``, whose ``ck_inject`` adds the connection check of responses)
+  was laid out with the same command. Synthesis to global routing took about 20 minutes, with
+  2,862 hold buffers after clock tree synthesis and 207 after global routing. The first detailed
+  routing was killed by the kernel for lack of memory at 12.8 GB, beside the ``ck_link`` router
+  and the synthesis of the block, and was started again from the saved global route. It took 45
+  minutes and five iterations (9,559 violations after the first, then 1,152, 546, 35 and none),
+  with a peak of 17.3 GB. The run time above leaves out the killed attempt. The unit routes with
+  no DRC violation and meets setup (+145.9 ps at WC, +1,054.9 ps at BC) and hold at WC
+  (+18.3 ps), but fails hold at BC by 28.6 ps. The worst endpoint is ``wd_in[181]`` of staging
+  bank 0, fed from ``beat_data[181]`` through the bank's write gate alone, with no hold buffer,
+  246.3 ps of arrival against 274.9 ps required. The miss is of the same kind as on
+  ``fa7465c``, and no further attempt was made.
 
 Gate-level simulation
 ---------------------

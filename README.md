@@ -175,7 +175,7 @@ ideal edge under both. Slack is in picoseconds.
 | `ck_vcalloc_reduced` | `fa7465c` | unchanged | present | `SYNTH_HIERARCHICAL=0` | 10,615 | +775.4 / +1,101.1 | +17.2 / +2.4 | pass |
 | `ck_csr_reduced` | `ae49be4` | unchanged | present | `CORE_UTIL=30 PLACE_DENS=0.40 HOLD_MARGIN_GRT=25` | 38,777 | +630.7 / +1,333.9 | +57.4 / +15.6 | pass |
 | `ck_eject_reduced` | `fa7465c` | unchanged | present | `HOLD_MARGIN_GRT=25` | 50,317 | +497.3 / +1,134.6 | +42.7 / +1.9 | pass |
-| `ck_inject_reduced` | `fa7465c` | unchanged | present | `CORE_UTIL=30 PLACE_DENS=0.45` | 42,683 | +138.9 / +1,100.5 | +14.6 / -22.8 | fails hold at BC |
+| `ck_inject_reduced` | `28471a0` | unchanged | present | `CORE_UTIL=30 PLACE_DENS=0.45` | 42,710 | +145.9 / +1,054.9 | +18.3 / -28.6 | fails hold at BC |
 
 A pass means every net routed, no DRC violation and no negative slack at either corner. The
 reduced tops, each run's command and run time, and the earlier runs are under Layout in
@@ -240,9 +240,10 @@ A section named below is one of Measurements and investigations unless another d
   holds the full node near 49 % (see Ceiling with ideal host ends and What caps the full node).
 - Idle power is 14.1 % of loaded power against 10 % (`make power` on `fa7465c`), because the 25
   fake SRAM macros leak 3.22 mW whatever their state (see Power).
-- `ck_inject_reduced` fails hold at BC by 22.8 ps (`make pnr` on `fa7465c`), at the write data
-  pins of a staging macro, whose 50 ps hold time the repair before detailed routing covers with
-  too little margin, and a repair to a 30 ps margin did not converge. So not every unit passes
+- `ck_inject_reduced` fails hold at BC by 28.6 ps (`make pnr` on `28471a0`, best 22.8 ps on the
+  earlier `fa7465c`), at the write data pins of a staging macro, whose 50 ps hold time the repair
+  before detailed routing covers with too little margin, and a repair to a 30 ps margin did not
+  converge. So not every unit passes
   and release 1.0 is not named (see Reduced sizes in Implementation and test flow).
 - `ck_swalloc` meets setup at WC by only 7.1 ps (`make pnr` on `fa7465c`). An equivalent
   restructure that gains 227 ps on the worst path was not taken, because it would need a new
