@@ -840,16 +840,21 @@ unit            netlist      cells    macros  instances  build            run   
 ``ck_eject``    ``fa7465c``  110,413       1  1 of 1     398 s            3 s    pass
 ``ck_csr``      ``fa7465c``   48,530       0  1 of 1     240 s            3 s    pass
 ``ck_link``     ``28471a0``   12,342       1  6 of 6     372 s            5 s    pass
+``ck_inject``   ``28471a0``  164,452       2  1 of 1     823 s            4 s    pass
 ==============  ===========  =======  ======  =========  ===============  =====  ====================
 
-The RTL of ``ck_link`` is unchanged since ``fe538fb``, and that of ``ck_inject``, ``ck_eject``
+The RTL of ``ck_link`` and ``ck_inject`` is unchanged since ``28471a0``, and that of ``ck_eject``
 and ``ck_csr`` since ``fa7465c``. The other units are unchanged since ``b054d32``, apart from the
 assertions of ``ck_xbar``. The rows of ``fa7465c`` were run with ``make gate-test
-GATE_UNIT=...``, the ``ck_eject`` build a second time after the first was stopped for memory.
+GATE_UNIT=...``, the ``ck_eject`` build a second time after the first was stopped for memory. The
+rows of ``28471a0`` were run with ``make gate-test GATE_UNIT="ck_link ck_inject"``, on netlists of
+the layout runs of that commit (``ck_inject`` synthesized at full size by the netlist rule), and
+the ``ck_inject`` build was started again alone after the first was stopped to leave memory to the
+``ck_inject_reduced`` router.
 
 - Every run that passed ends with ``TEST PASSED`` and no model error, with both messages
   finished, after 1,958 cycles (20 us) on the netlists of ``b054d32`` and ``fe538fb`` and after
-  1,951 cycles on those of ``fa7465c``.
+  1,951 cycles on those of ``fa7465c`` and ``28471a0``.
 - Verilation took 316 s (``ck_obuf``) to 1,168 s (``ck_csr``) of each build and the C++ compile
   178 s (``ck_vcalloc``) to 658 s (``ck_link``). The ``ck_eject`` build needed 3.5 GB. The first
   ``ck_link`` build was stopped at its limit in the C++ compile, and the same build passed in

@@ -200,7 +200,7 @@ times.
 | `ck_csr` | `fa7465c` | unchanged | 48,530 | 1 of 1 | 240 s | 3 s | pass |
 | `ck_vcalloc` | `b054d32` | unchanged | 79,371 | 1 of 1 | 540 s | 5 s | pass |
 | `ck_eject` | `fa7465c` | unchanged | 110,413 | 1 of 1 | 398 s | 3 s | pass |
-| `ck_inject` | `fa7465c` | unchanged | 161,746 | 1 of 1 | 1,719 s | 6 s | pass |
+| `ck_inject` | `28471a0` | unchanged | 164,452 | 1 of 1 | 823 s | 4 s | pass |
 
 `make gate-reset` passes on the netlist of the whole block from `make synth` of `28471a0`
 (710,322 cells, 25 macro models) in Icarus. Every control output of `ck_icn` is known from the
