@@ -41,8 +41,8 @@ active-low reset.
 - Low-power idle per link port, entered after the programmed idle count through LP_REQ, LP_ACK,
   LP_NAK and LP_CANCEL words and the PHY power sideband. A request is withdrawn when demand
   arrives before entry. Wake comes on demand, on the partner's wake or on a cleared enable bit,
-  with retraining and replay after wake and wake errors as an interrupt source. A link in low power stops its whole
-  clock. `ck_pwr` gates the clocks of each port's input and output unit and of the allocators,
+  with retraining and replay after wake and wake errors as an interrupt source. A link in low
+  power stops its whole clock. `ck_pwr` gates the clocks of each port's input and output unit and of the allocators,
   idle SRAM banks and replay buffers sleep, and every SRAM macro takes its clock through one gate
   from the free clock. `ck_inject` and `ck_eject` run on clocks gated by their own idle outputs,
   and the register block clocks its registers only on a write or an event.
@@ -243,8 +243,8 @@ A section named below is one of Measurements and investigations unless another d
 - `ck_inject_reduced` fails hold at BC by 28.6 ps (`make pnr` on `28471a0`, best 22.8 ps on the
   earlier `fa7465c`), at the write data pins of a staging macro, whose 50 ps hold time the repair
   before detailed routing covers with too little margin, and a repair to a 30 ps margin did not
-  converge. So not every unit passes
-  and release 1.0 is not named (see Reduced sizes in Implementation and test flow).
+  converge. So not every unit passes and release 1.0 is not named (see Reduced sizes in
+  Implementation and test flow).
 - `ck_swalloc` meets setup at WC by only 7.1 ps (`make pnr` on `fa7465c`). An equivalent
   restructure that gains 227 ps on the worst path was not taken, because it would need a new
   layout (see Results under Layout in Implementation and test flow).
