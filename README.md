@@ -42,10 +42,11 @@ active-low reset.
   LP_NAK and LP_CANCEL words and the PHY power sideband. A request is withdrawn when demand
   arrives before entry. Wake comes on demand, on the partner's wake or on a cleared enable bit,
   with retraining and replay after wake and wake errors as an interrupt source. A link in low
-  power stops its whole clock. `ck_pwr` gates the clocks of each port's input and output unit and of the allocators,
-  idle SRAM banks and replay buffers sleep, and every SRAM macro takes its clock through one gate
-  from the free clock. `ck_inject` and `ck_eject` run on clocks gated by their own idle outputs,
-  and the register block clocks its registers only on a write or an event.
+  power stops its whole clock. `ck_pwr` gates the clocks of each port's input and output unit
+  and of the allocators, idle SRAM banks and replay buffers sleep, and every SRAM macro takes its
+  clock through one gate from the free clock. `ck_inject` and `ck_eject` run on clocks gated by
+  their own idle outputs, and the register block clocks its registers only on a write or an
+  event.
 - Router core with two-bank input buffers, per-VC packet lists and second-packet bids,
   lookahead dimension-order and minimal-adaptive routing, dateline VC pairs and escape VCs under
   the bubble rule. Separable VC and switch allocation with age priority, output holds against
