@@ -1104,10 +1104,6 @@ module ck_link_unit_tb;
       crc_errors[side] = 0;
       probes[side] = 0;
       for (int k = 0; k < 4; k++) lp_words[side][k] = 0;
-    end
-    sideband_checks = 1'b0;
-    probe_offset = 0;
-    for (int side = 0; side < NUM_SIDES; side++) begin
       enable_before[side] = 1'b0;
       disabled_for[side] = 0;
       lp_req_before[side] = 1'b0;
@@ -1121,6 +1117,8 @@ module ck_link_unit_tb;
       train_at[side] = 0;
       for (int kind = 0; kind < CLEAR_KINDS; kind++) clear_rounds[side][kind] = 0;
     end
+    sideband_checks = 1'b0;
+    probe_offset = 0;
     window = 0;
     for (int side = 0; side < NUM_SIDES; side++) begin
       word_total[side]   = 0;
