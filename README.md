@@ -113,8 +113,7 @@ Each figure is given with the commit it was measured on. The rows of `make test`
 `1650040` and were not rerun. The RTL has changed since in `ck_csr` (ID register `a9ceaac`,
 two-stage read `c0b47dc`), `ck_inject` (staging write gate `87b1f66`, R beat load `c1897aa`,
 response connection check `1fc4070` and `28471a0`) and `ck_link` (cleared enable as a wake cause
-`eb53208` and `28471a0`). The power rows were measured on `fa7465c`, before the last two changes,
-and were not rerun.
+`eb53208` and `28471a0`).
 Earlier figures and the runs behind each row are in Measurements and investigations.
 
 | figure | target | measured | on | measured by |
@@ -139,9 +138,9 @@ Earlier figures and the runs behind each row are in Measurements and investigati
 | routers and links alone with ideal single-channel host ends | none set | 52.2 % (mean of three seeds) | `1650040` | `net_432_axi_b128_load_<seed>` |
 | throughput loss with one flit error per 100,000 on every link | at most 5 % | none (1.3 % gain) | `1650040` | `torus_432_load_errors` (`make torus`) |
 | setup slack at 2,777 ps, slow corner, before placement | at least 0 | +361.2 ps | `28471a0` | `make synth` |
-| idle power over power under load | at most 10 % | 14.1 % (5.51 mW idle, 38.99 mW load) | `fa7465c` | `make power` |
-| idle power of the standard cells alone over power under load | none set | 5.9 % | `fa7465c` | `make power` |
-| idle power without the leakage of sleeping macros over load, outside OpenSTA's model | none set | 6.2 % | `fa7465c` | `make power` |
+| idle power over power under load | at most 10 % | 14.1 % (5.51 mW idle, 38.98 mW load) | `28471a0` | `make power` |
+| idle power of the standard cells alone over power under load | none set | 5.9 % | `28471a0` | `make power` |
+| idle power without the leakage of sleeping macros over load, outside OpenSTA's model | none set | 6.2 % | `28471a0` | `make power` |
 | RTL line coverage, every bench but the torus | 90 % | 98.3 % (2,993 of 3,044) | `9afd771` | `make coverage` |
 | RTL branch coverage, every bench but the torus | 90 % | 98.2 % (1,062 of 1,082) | `9afd771` | `make coverage` |
 | test plan cover points hit | all | 89 of 89 | `9afd771` | `make coverage` |
@@ -239,7 +238,7 @@ A section named below is one of Measurements and investigations unless another d
 - The torus accepts 47.5 % of bisection capacity against 55 % (`torus_432_load`, `make torus`),
   because one AXI channel per node caps even ideal host ends at 52.2 % and the staging buffer
   holds the full node near 49 % (see Ceiling with ideal host ends and What caps the full node).
-- Idle power is 14.1 % of loaded power against 10 % (`make power` on `fa7465c`), because the 25
+- Idle power is 14.1 % of loaded power against 10 % (`make power` on `28471a0`), because the 25
   fake SRAM macros leak 3.22 mW whatever their state (see Power).
 - `ck_inject_reduced` fails hold at BC by 28.6 ps (`make pnr` on `28471a0`, best 22.8 ps on the
   earlier `fa7465c`), at the write data pins of a staging macro, whose 50 ps hold time the repair
