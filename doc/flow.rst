@@ -551,8 +551,8 @@ ck_vcalloc_reduced  ``vcalloc_reduced_random``      input port 0 driven as an in
 ``ck_vcalloc_reduced`` keeps the default configuration. It is simulated as a top of its own
 (``dv/router_alloc/ck_vcalloc_reduced_tb.sv``) rather than through a unit bench file list.
 
-The runs of ``ck_vcalloc_reduced``, ``ck_inject_reduced`` and ``ck_eject_reduced`` with the present
-constraints on ``fa7465c`` are given under Results above. The table below keeps the earlier runs.
+The runs of ``ck_vcalloc_reduced`` and ``ck_eject_reduced`` with the present constraints on
+``fa7465c``, and of ``ck_inject_reduced`` on ``28471a0``, are given under Results above. The table below keeps the earlier runs.
 Cells and area are counted as in the table of full-size units above, and slack is in
 picoseconds. The ``ck_csr_reduced`` run (``ae49be4``) used the present constraints and the
 other runs the earlier ones. The RTL of ``ck_vcalloc`` and ``ck_csr`` is unchanged since their
