@@ -281,8 +281,6 @@ A section named below is one of Measurements and investigations unless another d
   bench, because neither changes the ports of a router or of `ck_icn` (see Planted faults).
 - `make mutants` alone passes M21 on the presence of the proof its waiver names, because the
   proof itself runs in `make formal`, which `.ci/run` runs in the same pool.
-- A word that arrives in the cycle in which a link's enable bit clears is still acted on, because
-  the receiver reads the link state of the edge before.
 - The starvation bound is proved only at a small size, so at full size it rests on the
   specification's derivation and the router benches' assertion (see Formal proofs).
 - The input buffer proofs are bounded at 8 and 9 steps, because the ninth step of the slot proof
