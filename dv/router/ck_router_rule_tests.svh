@@ -191,3 +191,91 @@ task automatic test_adapt_free();
   adapt_free_case(PORT_YP, PORT_XP, KIND_A0);
   adapt_free_case(PORT_YP, PORT_XP, KIND_A1);
 endtask
+
+// ADAPTIVE CHOICE BY DOWNSTREAM ROOM
+// Adaptive packets with productive ports X+ and Y+ are sent one at a time into an idle router,
+// so both outputs are free and both keep adaptive credits. Neither output returns a credit
+// until told. One port beats the other when the packets it has outstanding downstream, over all
+// VCs, are at least two fewer. The expected port comes from the bench's own count of packets
+// sent and not credited back; where neither port beats the other, either is accepted.
+function automatic int outstanding(input int port);
+  int total;
+  total = 0;
+  for (int vc = 0; vc < NUM_VCS; vc++) total += downstream[port][vc];
+  return total;
+endfunction
+
+// Sends count adaptive packets to dst, each after the one before has left and the rank has
+// settled, from both host inputs and on both adaptive kinds so that the port search runs both
+// ways. Returns the number of packets that had a port to beat.
+task automatic adapt_room_run(input ck_xyz_t dst, input int count, output int ranked);
+  ranked = 0;
+  for (int index = 0; index < count; index++) begin
+    int x_owed;
+    int y_owed;
+    int expected;
+    ck_router_pkt pkt;
+    x_owed = outstanding(PORT_XP);
+    y_owed = outstanding(PORT_YP);
+    if (x_owed >= y_owed + 2) expected = PORT_YP;
+    else if (y_owed >= x_owed + 2) expected = PORT_XP;
+    else expected = -1;
+    if (expected >= 0) ranked++;
+    pkt = send(index % 2 == 0 ? PORT_H0 : PORT_H1, 0, (index / 2) % 2 == 0 ? KIND_A0 : KIND_A1,
+               dst, 1'b0, 1);
+    wait_delivered(pkt, 100, "adaptive packet ranked by downstream room");
+    if (expected >= 0 && pkt.delivered && pkt.out_port != expected)
+      tb_error($sformatf("adaptive packet %0d took output %0d with X+ owing %0d and Y+ %0d",
+                         pkt.id, pkt.out_port, x_owed, y_owed));
+    wait_cycles(6);
+  end
+endtask
+
+task automatic test_adapt_room();
+  ck_xyz_t both;
+  ck_xyz_t to_x;
+  ck_router_pkt fill;
+  int ranked;
+  int total_ranked;
+  apply_reset(make_cfg(8, 8, 8, 3, 3, 3));
+  wait_cycles(4);
+  both = make_xyz(5, 5, 3);
+  to_x = make_xyz(5, 3, 3);
+  total_ranked = 0;
+  for (int vc = 0; vc < NUM_VCS; vc++) begin
+    sink_hold[PORT_XP][vc] = 1'b1;
+    sink_hold[PORT_YP][vc] = 1'b1;
+  end
+
+  // X+ owes D0's reservation and the whole pool, and keeps one credit on each adaptive VC.
+  for (int count = 0; count < 1 + SHARED_POOL; count++) begin
+    fill = send(count % 2 == 0 ? PORT_H0 : PORT_H1, 0, KIND_D0, to_x, 1'b0, 1, PORT_XP);
+    wait_delivered(fill, 200, "ordered fill of X+");
+  end
+  wait_cycles(6);
+  if (outstanding(PORT_XP) != 1 + SHARED_POOL)
+    tb_error($sformatf("X+ owes %0d packets after the fill, expected %0d", outstanding(PORT_XP),
+                       1 + SHARED_POOL));
+
+  // While Y+ owes up to eight packets every packet must take Y+, the last at a margin of two.
+  adapt_room_run(both, SHARED_POOL, ranked);
+  total_ranked += ranked;
+  if (ranked != SHARED_POOL)
+    tb_error($sformatf("%0d of %0d packets met a rank while Y+ filled", ranked, SHARED_POOL));
+
+  // X+ gets every credit back, so it owes nothing against Y+'s nine and must win until it owes
+  // seven.
+  sink_release[PORT_XP][vc_of(0, KIND_D0)] = 1 + SHARED_POOL;
+  for (int count = 0; count < 200 && outstanding(PORT_XP) != 0; count++) @(posedge clk);
+  if (outstanding(PORT_XP) != 0)
+    tb_error($sformatf("X+ still owes %0d packets after its D0 credits were released",
+                       outstanding(PORT_XP)));
+  wait_cycles(6);
+  adapt_room_run(both, SHARED_POOL - 1, ranked);
+  total_ranked += ranked;
+  if (ranked != SHARED_POOL - 1)
+    tb_error($sformatf("%0d of %0d packets met a rank while X+ refilled", ranked,
+                       SHARED_POOL - 1));
+  $display("adapt_room: %0d packets sent where one port beat the other", total_ranked);
+  drain();
+endtask

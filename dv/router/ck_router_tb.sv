@@ -360,6 +360,7 @@ module ck_router_tb;
       "demand": test_demand();
       "far_hold": test_far_hold();
       "adapt_free": test_adapt_free();
+      "adapt_room": test_adapt_room();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
