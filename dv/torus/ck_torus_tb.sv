@@ -305,6 +305,111 @@ module ck_torus_tb;
     end
   end
 
+  // DOWNSTREAM ROOM OF ONE NODE
+  // The links of node room_node are decoded at its own PHY ports: packets sent from the headers
+  // on phy_tx, packets credited back from the counters on phy_rx. Each cycle's totals are kept
+  // for ROOM_HISTORY cycles, so that a check can leave out what the router has not seen yet.
+  localparam int unsigned ROOM_HISTORY = 1024;
+  typedef enum int {
+    ROOM_OTHER,    // out of sequence, as in a replay
+    ROOM_CONTROL,
+    ROOM_HEADER,
+    ROOM_PAYLOAD
+  } ck_room_word_e;
+  typedef struct {
+    logic [7:0] next_seq;
+    int unsigned remaining;  // payload flits still to come
+  } ck_room_stream_t;
+  int room_node;  // -1 for none
+  ck_room_stream_t room_stream[2][NUM_LINKS];  // transmit, receive
+  logic [NUM_VCS-1:0][CREDIT_CNT_W-1:0] room_counter[NUM_LINKS];
+  longint unsigned room_sent[NUM_LINKS][ROOM_HISTORY];  // by cycle modulo ROOM_HISTORY
+  longint unsigned room_credited[NUM_LINKS][ROOM_HISTORY];
+  longint unsigned room_last_header[NUM_LINKS];  // cycle of the header before, per link
+  longint unsigned room_stray;
+
+  function automatic ck_room_word_e room_decode(input int unsigned direction, input int unsigned l,
+                                                input ck_phy_word_t word);
+    logic [31:0] data_crc;
+    ck_hdr_flit_t header;
+    data_crc = ck_ref_crc::data(word.data);
+    if (ck_ref_crc::finish(data_crc, 8'd0, WK_CTRL) == word.side) return ROOM_CONTROL;
+    if (ck_ref_crc::finish(data_crc, room_stream[direction][l].next_seq, WK_SEQ) != word.side &&
+        ck_ref_crc::finish(data_crc, room_stream[direction][l].next_seq, WK_POISON) != word.side)
+    begin
+      room_stray++;
+      return ROOM_OTHER;
+    end
+    room_stream[direction][l].next_seq++;
+    if (room_stream[direction][l].remaining != 0) begin
+      room_stream[direction][l].remaining--;
+      return ROOM_PAYLOAD;
+    end
+    header = ck_hdr_flit_t'(word.data);
+    room_stream[direction][l].remaining = int'(header.hdr.route.len);
+    return ROOM_HEADER;
+  endfunction
+
+  // Packets freed since the last counter of link l, over all VCs
+  function automatic int unsigned room_freed(input int unsigned l, input ck_link_region_t region);
+    int unsigned total;
+    total = 0;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      logic [CREDIT_CNT_W-1:0] change;
+      change = region.credit[v] - room_counter[l][v];
+      if (change > 4'd10)
+        fail($sformatf("node %0d link %0d VC %0d credit counter moved by %0d", room_node, l, v,
+                       change));
+      total += int'(change);
+    end
+    room_counter[l] = region.credit;
+    return total;
+  endfunction
+
+  function automatic longint unsigned room_sent_at(input int unsigned l,
+                                                   input longint unsigned when);
+    return room_sent[l][when%ROOM_HISTORY];
+  endfunction
+
+  function automatic longint unsigned room_credited_at(input int unsigned l,
+                                                       input longint unsigned when);
+    return room_credited[l][when%ROOM_HISTORY];
+  endfunction
+
+  // Credits of a cycle are counted before its headers, and a header is shown to the test before
+  // it is counted.
+  always @(posedge clk) begin
+    if (model != null && room_node >= 0 && node_rst_n[room_node]) begin
+      int unsigned slot;
+      int unsigned last;
+      slot = int'(cycle % ROOM_HISTORY);
+      last = int'((cycle + ROOM_HISTORY - 1) % ROOM_HISTORY);
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        ck_phy_rx_t rx;
+        room_credited[l][slot] = room_credited[l][last];
+        rx = phy_rx[room_node][l];
+        if (!links_used[l] || rx.valid !== 1'b1) continue;
+        // Headers and link-control words carry the link region in the same bits
+        if (room_decode(1, l, rx.word) inside {ROOM_CONTROL, ROOM_HEADER}) begin
+          ck_link_region_t region;
+          region = ck_link_region_t'(rx.word.data[LINK_REGION_LSB+:LINK_REGION_W]);
+          room_credited[l][slot] += room_freed(l, region);
+        end
+      end
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        ck_phy_tx_t tx;
+        room_sent[l][slot] = room_sent[l][last];
+        tx = phy_tx[room_node][l];
+        if (!links_used[l] || tx.valid !== 1'b1) continue;
+        if (room_decode(0, l, tx.word) == ROOM_HEADER) begin
+          room_header(l, ck_hdr_flit_t'(tx.word.data));
+          room_sent[l][slot]++;
+          room_last_header[l] = cycle;
+        end
+      end
+    end
+  end
+
   // CREDIT WAITS AGAINST DOWNSTREAM ROOM
   // A VC that waits on credits is compared with the input buffer it feeds. Room for a maximum
   // packet there means the packet slot credits, not the flits, held the packet back.
@@ -627,6 +732,15 @@ module ck_torus_tb;
     credit_cycles = 0;
     credit_faults = 0;
     phy_error_one_in = 0;
+    room_node = -1;
+    room_stray = 0;
+    room_sent = '{default: 0};
+    room_credited = '{default: 0};
+    room_counter = '{default: '0};
+    room_last_header = '{default: 0};
+    for (int direction = 0; direction < 2; direction++) begin
+      for (int l = 0; l < NUM_LINKS; l++) room_stream[direction][l] = '{next_seq: '0, remaining: 0};
+    end
     void'($urandom(seed));
     wall_start = wall_clock();
     $display("test %s seed %0d, %0d x %0d x %0d torus, PHY latency %0d each way", test, seed, X,

@@ -71,6 +71,7 @@ task automatic run_test();
     "tracker_full": test_tracker_full();
     "old_gen": test_old_gen();
     "escape_drop": test_escape_drop();
+    "adapt_room": test_adapt_room();
     "resets": test_resets();
     "transit_reset": test_transit_reset();
     default: fail($sformatf("unknown test %s", test));
@@ -756,6 +757,143 @@ task automatic test_escape_drop();
   wait_finished(max_cycles);
   if (esc.drops == 0) fail("no adaptive packet dropped to escape");
   else if (esc.drops_at_empty == 0) fail("no drop to escape with exactly two packets free downstream");
+endtask
+
+// ADAPTIVE PORT BY DOWNSTREAM ROOM
+// Node 0 sends one rendezvous to (1, 1), whose DATA may leave on X+ or Y+. The Y+ neighbour holds
+// its memory writes, so one-packet eager messages from node 0 stay in its input buffer, and Y+
+// owes D0's reservation and the whole pool while its output is idle. The RTS leaves on X+ in
+// dimension order and the CTS comes back on the response class, so neither waits behind them.
+// Node 0's read data is slowed, so X+ owes few packets when each DATA packet is chosen.
+localparam int unsigned ROOM_FILL = 1 + CK_CFG_DEFAULT.ibuf_credits - (NUM_VCS - NUM_CLASSES) -
+    2 * NUM_CLASSES;
+// The router ranks on credits that reached phy_rx at least 6 cycles before its choice (3 cycles
+// to tx_credit, then the credit state, the count and the rank registers). The choice behind a
+// take of an output is made at most 2 cycles before it. A granted header is on phy_tx within 8
+// cycles (5 at zero load, and 3 for link-control words sent first), and within 10 when a free
+// output was held for it while its input read the last two flits of another packet. A header held
+// behind another on its output may have been chosen as early as 2 cycles before that one's grant.
+// So the router had counted every credit up to 18 cycles before a header and up to 16 cycles
+// before the header ahead of it on its link, and the bench leaves out the credits after the
+// earlier of the two.
+localparam int unsigned ROOM_LAG = 18;
+localparam int unsigned ROOM_LAG_BEHIND = 16;
+// A packet taken for X+ before the choice of a header that leaves on Y+ is on phy_tx at most 5
+// cycles after that header, also when it was held behind another, so X+ headers are counted up
+// to 8 cycles after it.
+localparam int unsigned ROOM_AFTER = 8;
+
+typedef struct {
+  longint unsigned cycle;
+  longint unsigned previous;  // header before it on its link
+  int unsigned link;
+} ck_room_seen_t;
+
+bit room_armed;
+int unsigned room_target;
+ck_room_seen_t room_seen[$];
+int unsigned room_data[NUM_LINKS];  // DATA headers to the target per link
+int unsigned room_ranked;
+int unsigned room_ranked_on[NUM_LINKS];
+longint room_least_margin;
+
+function automatic longint room_owed(input int unsigned l);
+  return longint'(room_sent_at(l, cycle - 1)) - longint'(room_credited_at(l, cycle - 1));
+endfunction
+
+// Called by the link decoder for every header node room_node sends, before it is counted.
+function automatic void room_header(input int unsigned l, input ck_hdr_flit_t header);
+  if (!room_armed || header.hdr.route.ptype != PT_DATA ||
+      header.hdr.route.dst != env_h.coord(room_target))
+    return;
+  room_data[l]++;
+  if (l == PORT_XP || l == PORT_YP)
+    room_seen.push_back('{cycle: cycle, previous: room_last_header[l], link: l});
+endfunction
+
+// Each DATA header on X+ or Y+ is judged once the counts after it are known. X+ may owe at most
+// the packets sent before it less the credits the router had surely seen, and Y+ at least the
+// packets it had surely counted less every credit back by then.
+function automatic void room_judge();
+  while (room_seen.size() != 0 && room_seen[0].cycle + ROOM_AFTER + 2 <= cycle) begin
+    ck_room_seen_t seen;
+    longint unsigned counted;
+    longint x_most;
+    longint y_least;
+    seen = room_seen.pop_front();
+    counted = seen.cycle - ROOM_LAG;
+    if (seen.previous - ROOM_LAG_BEHIND < counted) counted = seen.previous - ROOM_LAG_BEHIND;
+    if (counted + ROOM_HISTORY <= cycle) counted = cycle - ROOM_HISTORY + 1;
+    x_most = longint'(room_sent_at(PORT_XP, seen.cycle + ROOM_AFTER)) -
+        longint'(seen.link == PORT_XP) - longint'(room_credited_at(PORT_XP, counted));
+    y_least = longint'(room_sent_at(PORT_YP, counted)) -
+        longint'(room_credited_at(PORT_YP, seen.cycle + ROOM_AFTER));
+    if (y_least - x_most < room_least_margin) room_least_margin = y_least - x_most;
+    if (y_least < x_most + 2) continue;
+    room_ranked++;
+    room_ranked_on[seen.link]++;
+    if (seen.link != PORT_XP)
+      fail($sformatf("DATA header on node 0 link %0d at cycle %0d, with X+ owing at most %0d packets and Y+ at least %0d",
+                     seen.link, seen.cycle, x_most, y_least));
+  end
+endfunction
+
+task automatic test_adapt_room();
+  ck_ref_msg rdv;
+  int unsigned held;
+  int unsigned read_pct;
+  int unsigned bytes;
+  if (!adaptive || X < 3 || Y < 3)
+    $fatal(1, "adapt_room needs adaptive mode and X and Y rings of at least three nodes");
+  if (!$value$plusargs("room_read_pct=%d", read_pct)) read_pct = 5;
+  if (!$value$plusargs("room_bytes=%d", bytes)) bytes = 65536;
+  room_target = diagonal(0);
+  held = plus_neighbour(0, 1);
+  room_ranked = 0;
+  room_ranked_on = '{default: 0};
+  room_data = '{default: 0};
+  room_least_margin = 1000;
+  room_node = 0;
+  env_h.hold_writes[held] = 1;
+
+  // Y+ owes D0's reservation and the pool
+  for (int k = 0; k < 32 && room_owed(PORT_YP) < ROOM_FILL; k++) begin
+    void'(env_h.send(0, env_h.conn_of(held, k % env_h.conns_per_pair), 32));
+    repeat (150) @(posedge clk);
+  end
+  repeat (300) @(posedge clk);
+  $display("cycle %0d: node 0 owes %0d packets on Y+ and %0d on X+", cycle, room_owed(PORT_YP),
+           room_owed(PORT_XP));
+  if (room_owed(PORT_YP) != ROOM_FILL) begin
+    fail($sformatf("Y+ of node 0 owes %0d packets, expected %0d", room_owed(PORT_YP), ROOM_FILL));
+    finish_test();
+  end
+
+  // Rendezvous under slowed reads, judged until its last DATA header has left node 0
+  g_node[0].u_node.u_mem.set_backpressure(100, read_pct);
+  room_armed = 1;
+  rdv = env_h.send(0, env_h.conn_of(room_target, 0), bytes);
+  while (room_data.sum() < rdv.packets) begin
+    @(posedge clk);
+    room_judge();
+  end
+  repeat (ROOM_AFTER + 2) @(posedge clk);
+  room_judge();
+  room_armed = 0;
+  $display("%s: DATA headers on X+ %0d, Y+ %0d, other links %0d; %0d met a rank (%0d on X+), least margin %0d, Y+ owing %0d, words out of sequence %0d",
+           rdv.name(), room_data[PORT_XP], room_data[PORT_YP],
+           room_data.sum() - room_data[PORT_XP] - room_data[PORT_YP], room_ranked,
+           room_ranked_on[PORT_XP], room_least_margin, room_owed(PORT_YP), room_stray);
+  if (room_data.sum() != rdv.packets)
+    fail($sformatf("%0d DATA headers seen on node 0's links for %0d packets", room_data.sum(),
+                   rdv.packets));
+  if (room_ranked < rdv.packets / 2)
+    fail($sformatf("only %0d of %0d DATA packets met a rank", room_ranked, rdv.packets));
+
+  // Every message finishes once the writes are let go
+  env_h.hold_writes[held] = 0;
+  g_node[0].u_node.u_mem.set_backpressure(100, 100);
+  wait_finished(max_cycles);
 endtask
 
 // RESETS
