@@ -887,9 +887,11 @@ The same run on ``52d7097``, with the same options but without the three reduced
 commands, fetch and stage payload, ``ck_pkg`` and the assertions of ``ck_xbar``), and the suite
 has grown to 404 rows. Before these options a run on ``e17ea2c`` took 131 minutes.
 
-On ``8eb2161``, whose RTL is that of the present design, a clean clone with an empty HOME took 13
-minutes on eight cores (757 s, 418 passed, 0 failed), with builds 1,848 s, tests 1,462 s, lint,
-elab and proofs 1,347 s and planted faults 565 s of held cores. On ``9afd771``, with the same RTL,
+On ``a75e899``, whose RTL is that of the present design, a clean clone with an empty HOME took 12
+minutes on eight cores (709 s, 420 passed, 0 failed), with builds 2,081 s, tests 1,631 s, lint,
+elab and proofs 1,262 s and planted faults 630 s of held cores. On ``8eb2161``, with the same RTL
+and two rows fewer, the same run took 13 minutes (757 s, 418 passed, 0 failed), with builds
+1,848 s, tests 1,462 s, lint, elab and proofs 1,347 s and planted faults 565 s of held cores. On ``9afd771``, with the same RTL,
 a clean clone with ``JOBS=3`` took 32 minutes (1,925 s, 418 passed, 0 failed) beside two layouts and the synthesis of
 the block, which held the other cores. The work was builds 2,223 s, tests 1,505 s, lint, elab and
 proofs 1,382 s and planted faults 635 s of held cores. On ``728655a`` a clean clone with an empty
@@ -897,7 +899,7 @@ HOME and ``JOBS=4`` took 21 minutes (1,243 s, 404 passed, 0 failed) beside a lay
 1,639 s, tests 1,354 s, lint, elab and proofs 1,488 s and planted faults 471 s of held cores, and
 an earlier run of the same suite on ``c3a283e`` took 1,322 s. On eight cores a clean clone took
 27 minutes (1,607 s, 385 passed) on ``fa40e06`` and 10 minutes (591 s) on ``fe538fb``. The work
-of ``8eb2161`` spread over two cores would take at least 44 minutes, and
+of ``a75e899`` spread over two cores would take at least 47 minutes, and
 ``.ci/run`` was not run on two cores on it. The torus bench runs about 610 cycles per second on
 3 x 3 x 1 (``torus_331_random``) and 103 on 4 x 4 x 2 (``make torus``).
 

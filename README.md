@@ -109,7 +109,7 @@ given under CI time and build options in Measurements and investigations.
 ## Measured results
 
 Each figure is given with the commit it was measured on. The rows of `make test` pass in the
-`.ci/run` of `8eb2161`, whose RTL is that of the present design. The torus rows were measured on
+`.ci/run` of `a75e899`, whose RTL is that of the present design. The torus rows were measured on
 `1650040` and were not rerun. The RTL has changed since in `ck_csr` (ID register `a9ceaac`,
 two-stage read `c0b47dc`), `ck_inject` (staging write gate `87b1f66`, R beat load `c1897aa`,
 response connection check `1fc4070` and `28471a0`) and `ck_link` (cleared enable as a wake cause
@@ -141,13 +141,13 @@ Earlier figures and the runs behind each row are in Measurements and investigati
 | idle power over power under load | at most 10 % | 14.1 % (5.51 mW idle, 38.98 mW load) | `28471a0` | `make power` |
 | idle power of the standard cells alone over power under load | none set | 5.9 % | `28471a0` | `make power` |
 | idle power without the leakage of sleeping macros over load, outside OpenSTA's model | none set | 6.2 % | `28471a0` | `make power` |
-| RTL line coverage, every bench but the torus | 90 % | 98.3 % (2,993 of 3,044) | `8eb2161` | `make coverage` |
-| RTL branch coverage, every bench but the torus | 90 % | 98.2 % (1,062 of 1,082) | `8eb2161` | `make coverage` |
-| test plan cover points hit | all | 89 of 89 | `8eb2161` | `make coverage` |
+| RTL line coverage, every bench but the torus | 90 % | 98.3 % (2,993 of 3,044) | `a75e899` | `make coverage` |
+| RTL branch coverage, every bench but the torus | 90 % | 98.2 % (1,062 of 1,082) | `a75e899` | `make coverage` |
+| test plan cover points hit | all | 89 of 89 | `a75e899` | `make coverage` |
 | `.ci/run`, clean clone, two cores | aimed at 30 min, within 120 min | 62 min | `8edb507` | `.ci/run` |
-| `.ci/run`, clean clone, empty HOME, eight cores | none set | 13 min, 418 passed, 0 failed | `8eb2161` | `.ci/run` |
+| `.ci/run`, clean clone, empty HOME, eight cores | none set | 12 min, 420 passed, 0 failed | `a75e899` | `.ci/run` |
 
-The two-core run of `8edb507` had 369 rows, and the run of `8eb2161` had the 418 rows of the
+The two-core run of `8edb507` had 369 rows, and the run of `a75e899` had the 420 rows of the
 present design. Accepted load under adversarial patterns is given under Accepted load per pattern in the
 test plan.
 
