@@ -308,12 +308,14 @@ module ck_link_lp
   // A partner left in low power keeps this side's lock low. Taking the own PHY through low power
   // and back shows the partner wake_det, which wakes it. TRAIN words stop first, because lp_req
   // may rise only while phy_tx is idle.
+  // The count starts again in every cycle of wake_det, because a partner still entering when this
+  // side began to train drops lp_req up to the PHY's entry limit later and wakes from there.
   ck_probe_state_e               probe_state;
   logic            [PROBE_W-1:0] probe_count;
   logic                          probe_allowed;
   logic                          probe_quiet;
 
-  assign probe_allowed = enable && link_state == LINK_TRAIN && !lock
+  assign probe_allowed = enable && link_state == LINK_TRAIN && !lock && !wake_det
                       && (state == LP_OFF || state == LP_RETRAIN);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -22,7 +22,7 @@ package ck_link_pkg;
   localparam int unsigned LP_HOLD_TIMEOUT = 512;  // answer trip plus the PHY entry limit, with margin
   localparam int unsigned LP_ENTRY_LIMIT = 256;  // cycles the PHY may take to report low power
   localparam int unsigned WAKE_LIMIT = 4096;  // cycles from the wake to UP before a wake error
-  localparam int unsigned PROBE_LOCK_LOW = 1024;  // lock low in training before a wake probe
+  localparam int unsigned PROBE_LOCK_LOW = 1024;  // lock low in training, after wake_det, to probe
 
   localparam int unsigned REPLAY_ADDR_W = $clog2(REPLAY_DEPTH);
   localparam int unsigned REPLAY_CNT_W = REPLAY_ADDR_W + 1;
