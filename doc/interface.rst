@@ -1522,10 +1522,13 @@ about 80 cycles with the 40-cycle round trip.
 
 The block supports a PHY wake delay of up to 1,000 cycles, counted from the cycle in which a
 PHY's ``lp_req`` falls to the first cycle in which it passes words again and its partner sees
-``lock``. The bound comes from the wake probe below. Both ends train while the later PHY wakes,
-and a wake that keeps ``lock`` low in training for 1,024 cycles is taken for a partner left in low
-power and probed, which starts the wake again. The remaining 24 cycles cover the partner's
-``wake_det`` and its own ``lp_req`` falling. The 4,096-cycle limit of Wake error is looser.
+``lock``. The bound comes from the wake probe below. Both ends train while the later PHY wakes.
+A partner whose PHY was still entering low power when this side began to train drops ``lp_req``
+up to 256 cycles later, and its wake starts only then. So the probe counts ``lock`` low from the
+start of training or from the last cycle of ``wake_det``, whichever is later, and a wake that
+keeps ``lock`` low for 1,024 such cycles is taken for a partner left in low power and probed,
+which starts the wake again. The remaining 24 cycles cover the time from the partner's ``lp_req``
+falling to ``wake_det`` at this side. The 4,096-cycle limit of Wake error is looser.
 
 Demand during the entry handshake. A requester that withdraws its request (see Entry handshake)
 stays up, and its first flit follows the LP_CANCEL. Demand that can no longer stop the entry costs
@@ -1562,11 +1565,13 @@ idle and its receiver waiting, so entry waits until the replay has delivered it,
 word corrupted after the wake is replayed as on any up link. If a partner was reset while the
 link slept, the wake ends in the partner-reset actions of the bring-up.
 
-A link in training whose ``lock`` has been low for 1,024 cycles in a row wakes a partner that
-may be left in low power. It raises ``lp_req`` until ``lp_ack`` rises, or for 256 cycles, and drops
-it again, which shows the partner ``wake_det``. It repeats this while ``lock`` stays low. The link
-stops sending TRAIN words before it raises ``lp_req``, and sends them again once ``lp_ack`` is
-low after the pulse. Port state and status stay as in training.
+A link in training whose ``lock`` and ``wake_det`` have both been low for 1,024 cycles in a row
+wakes a partner that may be left in low power. It raises ``lp_req`` until ``lp_ack`` rises, or for
+256 cycles, and drops it again, which shows the partner ``wake_det``. It repeats this while
+``lock`` stays low. The link stops sending TRAIN words before it raises ``lp_req``, and sends them
+again once ``lp_ack`` is low after the pulse. ``wake_det`` after the TRAIN words have stopped and
+before ``lp_req`` rises cancels the probe and starts the count again. Port state and status stay
+as in training.
 
 Wake error
 ~~~~~~~~~~

@@ -511,8 +511,9 @@ ruleset s: side_t do
     e[s].nak_due := false;
   end;
 
-  -- The probe waits 1,024 cycles of lock low, longer than any wake the partner has a reason
-  -- for, so it fires only at a partner that stays asleep.
+  -- The probe waits 1,024 cycles of lock low after the start of training and the last wake_det,
+  -- longer than any wake the partner has a reason for, so it fires only at a partner that stays
+  -- asleep.
   rule "wake probe"
     e[s].link = L_TRAIN & !lock(s) & (e[s].lp = LP_OFF | e[s].lp = LP_RETRAIN) & !e[s].probe
     & e[1-s].lp = LP_SLEEP & !e[1-s].demand & !e[1-s].wake_seen & !wake_det(1-s)
