@@ -22,7 +22,9 @@ bind ck_link ck_cover_link u_cover_link (
     .pwr       (pwr),
     .evt       (evt),
     .partner_lost(status.partner_fresh),
-    .region_due(region_due)
+    .region_due(region_due),
+    .lp_req    (phy_tx.lp_req),
+    .wake_det  (phy_rx.wake_det)
 );
 
 bind ck_link_rx ck_cover_link_rx u_cover_link_rx (

@@ -10,10 +10,13 @@ module ck_cover_link
     input ck_link_pwr_t     pwr,
     input ck_link_evt_t     evt,
     input logic             partner_lost,  // partner_fresh of LINK_STATUS
-    input logic             region_due
+    input logic             region_due,
+    input logic             lp_req,
+    input logic             wake_det
 );
 
   localparam int unsigned WAKE_WINDOW = 128;  // two ACK loops after the link is up again
+  localparam int unsigned WAKE_DET_SLACK = 24;  // partner's wake_det after an ordinary wake
 
   logic [$clog2(WAKE_WINDOW+1)-1:0] since_wake;
   logic                             waking;
@@ -51,6 +54,18 @@ module ck_cover_link
   // LOW POWER
   c_replay_during_wake: cover property (@(posedge clk) disable iff (!rst_n)
       evt.replay && waking);
+
+  // The partner's PHY starts to wake long after this side's, as when it was still entering
+  logic [$clog2(WAKE_DET_SLACK+1)-1:0] since_lp_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_lp_req <= '0;
+    else if (lp_req || pwr.state != PWR_WAKE) since_lp_req <= '0;
+    else if (since_lp_req != '1) since_lp_req <= since_lp_req + 1'b1;
+  end
+
+  c_partner_wakes_late: cover property (@(posedge clk) disable iff (!rst_n)
+      $rose(wake_det) && since_lp_req > WAKE_DET_SLACK);
 
   // A due region makes the link withdraw or refuse entry, so the point is the request itself
   c_request_with_region_due: cover property (@(posedge clk) disable iff (!rst_n)
