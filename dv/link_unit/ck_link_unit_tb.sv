@@ -84,10 +84,25 @@ module ck_link_unit_tb;
     end
   end
 
+  // With quiet_entry a PHY stops driving the line once it starts to enter low power, so its
+  // partner loses lock then rather than when the PHY reaches low power.
+  bit                   quiet_entry;
+  logic [NUM_SIDES-1:0] phy_entering;
+
+  always @(posedge clk) begin
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      phy_entering[side] <= phy_tx[side].lp_req && !phy_rx_model[side].lp_ack;
+    end
+  end
+
   always_comb begin
     phy_rx = phy_rx_model;
     for (int side = 0; side < NUM_SIDES; side++) begin
       if (lp_ack_stuck[side]) phy_rx[side].lp_ack = 1'b0;
+      if (quiet_entry && phy_entering[1-side]) begin
+        phy_rx[side].lock  = 1'b0;
+        phy_rx[side].valid = 1'b0;
+      end
       phy_tx_model[side] = phy_tx[side];
       if (asking_for[side] < entry_delay) phy_tx_model[side].lp_req = 1'b0;
     end
@@ -1074,6 +1089,348 @@ module ck_link_unit_tb;
     end
   endtask
 
+  // WAKE SWEEP
+  // Side 0 asks for low power, and demand reaches side 0, side 1 or both at a chosen cycle of the
+  // handshake. Round cycles count from the cycle in which side 0's request rises.
+  typedef enum int {
+    MARK_REQ_LEFT,  // LP_REQ on side 0's phy_tx
+    MARK_REQ_IN,    // LP_REQ on side 1's phy_rx
+    MARK_ACK_IN,    // LP_ACK on side 0's phy_rx
+    MARK_RISE0,     // lp_req rises
+    MARK_RISE1,
+    MARK_LOW0,      // lp_ack rises
+    MARK_LOW1,
+    MARK_FALL0,     // lp_req falls
+    MARK_FALL1,
+    MARK_LOCK0,     // lock back after the partner's lp_req fell
+    MARK_LOCK1,
+    MARKS
+  } sweep_mark_e;
+
+  typedef enum int {
+    POINT_NO_REQUEST,     // side 0 demand before its LP_REQ left
+    POINT_REFUSED,        // side 1 demand by the cycle in which it acts on the LP_REQ
+    POINT_WITHDRAWN,      // side 0 demand before it acts on the LP_ACK
+    POINT_HANDSHAKE,      // entry agreed, own lp_req still low
+    POINT_OWN_ENTRY,      // own PHY entering
+    POINT_PARTNER_ENTRY,  // own PHY low, partner PHY entering
+    POINT_BOTH_LOW,
+    POINTS
+  } sweep_point_e;
+
+  // A PHY reaches low power within 256 cycles of lp_req rising. Counting the cycle of the rise,
+  // the latest lp_ack rises 255 cycles after lp_req.
+  localparam int unsigned ENTRY_LIMIT = 255;  // lp_req rise to lp_ack rise
+  localparam int unsigned WAKE_LIMIT = 1000;  // lp_req fall to lock at the partner
+  // Demand to both sides up. This is the worst case of Wake with the wake delay at its limit
+  // and 80 cycles left for training.
+  localparam int unsigned UP_BOUND = 26 + 4 + 256 + 4 + 256 + 2 + WAKE_LIMIT + 80;
+
+  bit                              sweeping;
+  longint unsigned                 marked           [    MARKS];
+  int unsigned                     sweep_rises      [NUM_SIDES];
+  int unsigned                     sweep_lows       [NUM_SIDES];
+  int unsigned                     sweep_wakes      [NUM_SIDES];
+  int unsigned                     sweep_wake_errors[NUM_SIDES];
+  logic            [NUM_SIDES-1:0] sweep_req_q;
+  logic            [NUM_SIDES-1:0] sweep_ack_q;
+
+  function automatic void mark(input sweep_mark_e kind);
+    if (marked[kind] == 0) marked[kind] = cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (sweeping) begin
+      ck_ctl_word_t word;
+      word = ck_ctl_word_t'(phy_tx[0].word.data);
+      if (phy_tx[0].valid && !evt[0].flit_tx && word.ctl == CTL_LP_REQ) mark(MARK_REQ_LEFT);
+      if (rx_control(1, CTL_LP_REQ)) mark(MARK_REQ_IN);
+      if (rx_control(0, CTL_LP_ACK)) mark(MARK_ACK_IN);
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        if (phy_tx[side].lp_req && !sweep_req_q[side]) begin
+          sweep_rises[side]++;
+          mark(sweep_mark_e'(MARK_RISE0 + side));
+        end
+        if (!phy_tx[side].lp_req && sweep_req_q[side]) mark(sweep_mark_e'(MARK_FALL0 + side));
+        if (phy_rx[side].lp_ack && !sweep_ack_q[side]) begin
+          sweep_lows[side]++;
+          mark(sweep_mark_e'(MARK_LOW0 + side));
+        end
+        if (!phy_rx[side].lp_ack && sweep_ack_q[side]) sweep_wakes[side]++;
+        if (pwr[side].wake_error) sweep_wake_errors[side]++;
+        if (marked[MARK_FALL0+1-side] != 0 && phy_rx[side].lock) begin
+          mark(sweep_mark_e'(MARK_LOCK0 + side));
+        end
+      end
+    end
+    for (int side = 0; side < NUM_SIDES; side++) begin
+      sweep_req_q[side] <= phy_tx[side].lp_req;
+      sweep_ack_q[side] <= phy_rx[side].lp_ack;
+    end
+  end
+
+  int unsigned sweep_entry[NUM_SIDES];  // lp_req rise to lp_ack rise of each PHY
+  int unsigned wake_shortest;
+  int unsigned wake_longest;
+  longint reference[MARKS];  // marks of a round with demand after both PHYs are low
+  int unsigned point_rounds[3][POINTS];
+  int unsigned at_own_ack[3];  // rounds with demand in the cycle the own lp_ack rose
+  int unsigned up_worst;
+
+  // A mark not seen counts as later than any demand.
+  function automatic bit ahead_of(input longint demand, input longint at);
+    return at < 0 || demand < at;
+  endfunction
+
+  // Which part of the handshake a demand met, from the marks of a round. Demand at a negative
+  // cycle is none.
+  function automatic sweep_point_e point_of(input longint at[MARKS], input longint demand0,
+                                            input longint demand1);
+    int     side;
+    longint demand;
+    if (demand0 >= 0 && ahead_of(demand0, at[MARK_REQ_LEFT])) return POINT_NO_REQUEST;
+    if (demand1 >= 0 && (at[MARK_REQ_IN] < 0 || demand1 <= at[MARK_REQ_IN] + 4)) begin
+      return POINT_REFUSED;
+    end
+    if (demand0 >= 0 && (at[MARK_ACK_IN] < 0 || demand0 < at[MARK_ACK_IN] + 4)) begin
+      return POINT_WITHDRAWN;
+    end
+    side   = demand0 >= 0 ? 0 : 1;
+    demand = side == 0 ? demand0 : demand1;
+    if (ahead_of(demand, at[MARK_RISE0+side])) return POINT_HANDSHAKE;
+    if (ahead_of(demand, at[MARK_LOW0+side])) return POINT_OWN_ENTRY;
+    if (ahead_of(demand, at[MARK_LOW0+1-side])) return POINT_PARTNER_ENTRY;
+    return POINT_BOTH_LOW;
+  endfunction
+
+  function automatic string who_name(input int unsigned who);
+    return who == 2 ? "both sides" : $sformatf("side %0d", who);
+  endfunction
+
+  // Demand reaches side who (2 for both) position cycles after side 0's request rises, or eight
+  // cycles after both PHYs are low when the position is negative.
+  task automatic wake_round(input int unsigned who, input int position);
+    string           what;
+    longint unsigned start;
+    longint unsigned demand_at;
+    longint unsigned up_at;
+    longint          at             [    MARKS];
+    longint          demand         [NUM_SIDES];
+    int unsigned     wake           [NUM_SIDES];
+    int unsigned     retrains_before[NUM_SIDES];
+    int unsigned     probes_before  [NUM_SIDES];
+    int unsigned     both_low_for;
+    bit              placed;
+    bit              entering;
+    sweep_point_e    point;
+    sweep_point_e    intended;
+    int              side;
+    ck_ctl_word_t    word;
+
+    what = position < 0 ? $sformatf("demand at %s after both PHYs are low", who_name(who)) :
+        $sformatf("demand at %s %0d cycles after the request", who_name(who), position);
+    settle(what);
+    for (int other = 0; other < NUM_SIDES; other++) begin
+      wake[other] = $urandom_range(wake_longest, wake_shortest);
+      u_phy.stall_wake(other, wake[other] - 1);
+      retrains_before[other]   = evt_count[other][4];
+      probes_before[other]     = probes[other];
+      sweep_rises[other]       = 0;
+      sweep_lows[other]        = 0;
+      sweep_wakes[other]       = 0;
+      sweep_wake_errors[other] = 0;
+    end
+    for (int kind = 0; kind < MARKS; kind++) marked[kind] = 0;
+    sweeping = 1'b1;
+    start = cycle;
+    manual_ctl[0].request = 1'b1;
+
+    // Demand placement, then wait for both sides up with each PHY awake
+    placed = 1'b0;
+    demand_at = 0;
+    both_low_for = 0;
+    up_at = 0;
+    while (cycle < start + 3000 + UP_BOUND) begin
+      word = ck_ctl_word_t'(phy_tx[0].word.data);
+      if (phy_tx[0].valid && !evt[0].flit_tx && word.ctl == CTL_LP_REQ) begin
+        manual_ctl[0].request = 1'b0;
+      end
+      both_low_for = phy_rx[0].lp_ack && phy_rx[1].lp_ack ? both_low_for + 1 : 0;
+      if (!placed && (position >= 0 ? cycle == start + position : both_low_for == 8)) begin
+        if (who != 1) begin
+          manual_ctl[0].wake = 1'b1;
+          manual_ctl[0].request = 1'b0;
+        end
+        if (who != 0) manual_ctl[1].wake = 1'b1;
+        demand_at = cycle;
+        placed = 1'b1;
+      end
+      if (placed && cycle >= demand_at + 600 && status[0].state == LINK_UP
+          && status[1].state == LINK_UP && sweep_lows[0] == sweep_wakes[0]
+          && sweep_lows[1] == sweep_wakes[1]) begin
+        up_at = cycle;
+        break;
+      end
+      @(negedge clk);
+    end
+    if (!placed) begin
+      $error("%s: the demand was never placed", what);
+      errors++;
+    end else if (up_at == 0) begin
+      $error("%s: link not up with both PHYs awake %0d cycles after the demand", what,
+             cycle - demand_at);
+      errors++;
+    end
+
+    // Traffic after the wake
+    to_send = '{4, 4};
+    wait_drained(20_000);
+    check_all_delivered();
+    wait_cycles(40);
+    sweeping = 1'b0;
+
+    for (int kind = 0; kind < MARKS; kind++) begin
+      at[kind] = marked[kind] == 0 ? -1 : marked[kind] - start;
+    end
+    demand[0] = who != 1 && placed ? demand_at - start : -1;
+    demand[1] = who != 0 && placed ? demand_at - start : -1;
+    point = point_of(at, demand[0], demand[1]);
+    entering = point >= POINT_HANDSHAKE;
+    side = who == 1 ? 1 : 0;
+
+    // Counts of the round
+    for (int other = 0; other < NUM_SIDES; other++) begin
+      if (sweep_rises[other] != int'(entering) || sweep_lows[other] != int'(entering)
+          || sweep_wakes[other] != int'(entering)) begin
+        $error("%s (%s): side %0d raised lp_req %0d times, its PHY entered %0d and woke %0d times",
+               what, point.name(), other, sweep_rises[other], sweep_lows[other],
+               sweep_wakes[other]);
+        errors++;
+      end
+      if (probes[other] != probes_before[other]) begin
+        $error("%s (%s): side %0d sent %0d wake probes", what, point.name(), other,
+               probes[other] - probes_before[other]);
+        errors++;
+      end
+      if (sweep_wake_errors[other] != 0) begin
+        $error("%s (%s): side %0d signalled %0d wake errors", what, point.name(), other,
+               sweep_wake_errors[other]);
+        errors++;
+      end
+      if (evt_count[other][4] != retrains_before[other]) begin
+        $error("%s (%s): side %0d went from up to training", what, point.name(), other);
+        errors++;
+      end
+    end
+
+    // Entry and wake inside the limits, and the time to up
+    if (entering) begin
+      for (int other = 0; other < NUM_SIDES; other++) begin
+        longint entry_cycles;
+        longint wake_cycles;
+        entry_cycles = at[MARK_LOW0+other] - at[MARK_RISE0+other];
+        wake_cycles  = at[MARK_LOCK0+1-other] - at[MARK_FALL0+other];
+        if (at[MARK_LOW0+other] < 0 || entry_cycles != sweep_entry[other]) begin
+          $error("%s: PHY of side %0d reached low power %0d cycles after lp_req, set to %0d", what,
+                 other, entry_cycles, sweep_entry[other]);
+          errors++;
+        end
+        if (at[MARK_LOCK0+1-other] < 0 || at[MARK_FALL0+other] < 0 || wake_cycles != wake[other])
+        begin
+          $error("%s: PHY of side %0d woke in %0d cycles, set to %0d", what, other, wake_cycles,
+                 wake[other]);
+          errors++;
+        end
+      end
+      if (up_at != 0 && up_at - demand_at > UP_BOUND) begin
+        $error("%s (%s): link up %0d cycles after the demand, limit %0d", what, point.name(),
+               up_at - demand_at, UP_BOUND);
+        errors++;
+      end
+      if (up_at != 0 && up_at - demand_at > up_worst) up_worst = up_at - demand_at;
+    end
+
+    // The point met must be the one the reference round predicts.
+    intended = POINT_BOTH_LOW;
+    if (position >= 0) begin
+      intended = point_of(reference, who != 1 ? position : -1, who != 0 ? position : -1);
+    end
+    if (!placed || point != intended) begin
+      $error("%s: demand met %s, intended %s", what, point.name(), intended.name());
+      errors++;
+    end
+    point_rounds[who][point]++;
+    if (at[MARK_LOW0+side] >= 0 && demand[side] == at[MARK_LOW0+side]) at_own_ack[who]++;
+
+    $display("[%0d] %s: %s, %0d after own lp_ack, wake %0d and %0d, up after %0d", cycle, what,
+             point.name(), at[MARK_LOW0+side] < 0 ? 0 : demand[side] - at[MARK_LOW0+side], wake[0],
+             wake[1], up_at == 0 ? 0 : up_at - demand_at);
+    if (position < 0) reference = at;
+  endtask
+
+  function automatic void add_position(ref int positions[$], input longint position);
+    if (position < 0) return;
+    foreach (positions[k]) if (positions[k] == position) return;
+    positions.push_back(int'(position));
+  endfunction
+
+  // Every step cycles from before the handshake word of the demand side until after both PHYs
+  // are low, plus the cycles around each mark of the reference round.
+  task automatic wake_sweep(input int unsigned who, input int unsigned step);
+    int     positions[$];
+    longint first;
+    longint last;
+    first = who == 1 ? reference[MARK_REQ_IN] - 8 : reference[MARK_REQ_LEFT] - 4;
+    last  = reference[MARK_LOW1] + 24;
+    first += $urandom_range(step - 1, 0);
+    for (longint position = first; position <= last; position += step) begin
+      add_position(positions, position);
+    end
+    for (int delta = -3; delta <= 1; delta++) begin
+      add_position(positions, reference[MARK_REQ_LEFT] + delta);
+    end
+    for (int delta = -1; delta <= 1; delta++) begin
+      add_position(positions, reference[MARK_REQ_IN] + 4 + delta);
+      add_position(positions, reference[MARK_ACK_IN] + 4 + delta);
+      add_position(positions, reference[MARK_RISE0] + delta);
+      add_position(positions, reference[MARK_RISE1] + delta);
+      add_position(positions, reference[MARK_LOW0] + delta);
+      add_position(positions, reference[MARK_LOW1] + delta);
+    end
+    positions.sort();
+    foreach (positions[k]) wake_round(who, positions[k]);
+  endtask
+
+  task automatic check_sweep(input int unsigned who);
+    sweep_point_e needed [$];
+    string        counts;
+    counts = "";
+    for (int kind = 0; kind < POINTS; kind++) begin
+      counts = {counts, $sformatf(" %s %0d", sweep_point_e'(kind), point_rounds[who][kind])};
+    end
+    $display("demand at %s:%s, %0d at the own lp_ack", who_name(who), counts, at_own_ack[who]);
+    needed = '{POINT_OWN_ENTRY, POINT_BOTH_LOW};
+    if (who != 1) begin
+      needed.push_back(POINT_NO_REQUEST);
+      needed.push_back(POINT_PARTNER_ENTRY);
+    end
+    if (who == 0) needed.push_back(POINT_WITHDRAWN);
+    if (who != 0) needed.push_back(POINT_REFUSED);
+    if (who == 1 || reference[MARK_RISE0] > reference[MARK_ACK_IN] + 4) begin
+      needed.push_back(POINT_HANDSHAKE);
+    end
+    foreach (needed[k]) begin
+      if (point_rounds[who][needed[k]] == 0) begin
+        $error("demand at %s never met %s", who_name(who), needed[k].name());
+        errors++;
+      end
+    end
+    if (at_own_ack[who] == 0) begin
+      $error("demand at %s never met the cycle of its own lp_ack", who_name(who));
+      errors++;
+    end
+  endtask
+
   string       test;
   int unsigned seed;
   int unsigned packets;
@@ -1091,6 +1448,7 @@ module ck_link_unit_tb;
     pwr_cfg = '0;
     manual_ctl = '0;
     lp_ack_stuck = '0;
+    quiet_entry = 1'b0;
     entry_delay = 0;
     for (int side = 0; side < NUM_SIDES; side++) begin
       manual[side] = 1'b0;
@@ -1570,6 +1928,50 @@ module ck_link_unit_tb;
         settle("end");
         final_traffic(20);
       end
+      // Side 0 asks for low power and demand reaches a side at every few cycles of the
+      // handshake, with the PHYs slow to enter and to wake but inside their limits. No side may
+      // probe its partner, and each PHY enters and wakes at most once a round.
+      "lp_wake_sweep": begin
+        int unsigned step;
+        manual = '{1'b1, 1'b1};
+        sideband_checks = 1'b1;
+        if (!$value$plusargs("entry0=%d", sweep_entry[0])) sweep_entry[0] = 5;
+        if (!$value$plusargs("entry1=%d", sweep_entry[1])) sweep_entry[1] = ENTRY_LIMIT;
+        if (!$value$plusargs("wake_min=%d", wake_shortest)) wake_shortest = WAKE_LIMIT;
+        if (!$value$plusargs("wake_max=%d", wake_longest)) wake_longest = WAKE_LIMIT;
+        if (!$value$plusargs("step=%d", step)) step = 4;
+        if (!$value$plusargs("quiet_entry=%d", quiet_entry)) quiet_entry = 1'b0;
+        if (sweep_entry[0] > ENTRY_LIMIT || sweep_entry[1] > ENTRY_LIMIT || sweep_entry[0] < 2
+            || sweep_entry[1] < 2 || wake_longest > WAKE_LIMIT || wake_shortest > wake_longest
+            || wake_shortest < 2) begin
+          $fatal(1, "PHY entry %0d and %0d or wake %0d to %0d outside the limits", sweep_entry[0],
+                 sweep_entry[1], wake_shortest, wake_longest);
+        end
+        up_worst = 0;
+        for (int who = 0; who < 3; who++) begin
+          at_own_ack[who] = 0;
+          for (int kind = 0; kind < POINTS; kind++) point_rounds[who][kind] = 0;
+        end
+        // The model's counts of its own entry and wake are one short of the cycles seen here.
+        for (int side = 0; side < NUM_SIDES; side++) begin
+          u_phy.set_entry_delay(side, sweep_entry[side] - 1);
+        end
+        u_phy.set_wake_delay(wake_longest - 1);
+        to_send = '{10, 10};
+        wait_drained(100_000);
+        wake_round(0, -1);
+        $display("reference: LP_REQ left %0d and in %0d, LP_ACK in %0d", reference[MARK_REQ_LEFT],
+                 reference[MARK_REQ_IN], reference[MARK_ACK_IN]);
+        $display("reference: lp_req %0d and %0d, lp_ack %0d and %0d", reference[MARK_RISE0],
+                 reference[MARK_RISE1], reference[MARK_LOW0], reference[MARK_LOW1]);
+        wake_sweep(0, step);
+        wake_sweep(1, step);
+        wake_sweep(2, 2 * step);
+        for (int who = 0; who < 3; who++) check_sweep(who);
+        $display("worst demand to up %0d cycles, limit %0d", up_worst, UP_BOUND);
+        settle("end");
+        final_traffic(20);
+      end
       "errors": begin
         u_phy.set_error_rate(0, 200);
         u_phy.set_error_rate(1, 300);
@@ -1682,7 +2084,9 @@ module ck_link_unit_tb;
 
   // WATCHDOG
   initial begin
-    repeat (WATCHDOG) @(posedge clk);
+    int unsigned limit;
+    if (!$value$plusargs("watchdog=%d", limit)) limit = WATCHDOG;
+    repeat (limit) @(posedge clk);
     $error("watchdog expired");
     $fatal(1, "TEST FAILED");
   end
