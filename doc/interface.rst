@@ -1459,9 +1459,9 @@ would leave that side up while its partner sleeps, so it would see ``lock`` fall
 for the wake probe.
 
 Demand (``pwr_ctl.wake``) withdraws the request while the requester waits for the answer, unless
-it has answered a crossing LP_REQ with LP_ACK. An LP_REQ that has not left yet is not sent.
-Otherwise the requester sends LP_CANCEL and ignores an LP_ACK that arrives later. The responder
-enters only when ``lock`` falls and the requester's PHY stays on. Withdrawing is safe. A
+it has answered a crossing LP_REQ with LP_ACK. An LP_REQ that has not left yet is not sent, and
+one that the transmitter takes in the cycle of the demand has left. Once it has left, the
+requester sends LP_CANCEL and ignores an LP_ACK that arrives later. The responder enters only when ``lock`` falls and the requester's PHY stays on. Withdrawing is safe. A
 REPLAY would not do as the withdrawal, because it may only answer the responder's NAK. A
 withdrawn request does not pulse ``pwr.refused``. Demand that arrives later, from the cycle in
 which the requester acts on its LP_ACK, or at a side that has sent LP_ACK, does not stop the
@@ -1497,8 +1497,8 @@ The link raises ``lp_req`` only in a cycle in which ``phy_tx.valid`` is low, and
 then until it trains after the wake. The PHY asserts ``lp_ack`` once it is in low power. While
 either PHY is in low power or waking, the other side sees ``lock`` low. ``wake_det`` must stay high
 for at least two cycles, and a link notes it within one. The link holds ``lp_req`` until ``lp_ack``
-rises, even when demand arrives first. If ``lp_ack`` has not risen 256 cycles after ``lp_req`` rose,
-that is a wake error, and the link drops ``lp_req`` and wakes. From the cycle ``lp_req`` rises until
+rises, even when demand arrives first. If ``lp_ack`` is still low in the 256th cycle in which
+``lp_req`` is high, that is a wake error, and the link drops ``lp_req`` in the next cycle and wakes. From the cycle ``lp_req`` rises until
 training starts, the link ignores ``phy_rx.valid`` and ``lock``.
 
 Wake
@@ -1576,7 +1576,7 @@ as in training.
 Wake error
 ~~~~~~~~~~
 
-A wake error is a PHY that does not reach low power within 256 cycles of ``lp_req`` rising, or a
+A wake error is a PHY whose ``lp_ack`` is still low in the 256th cycle of ``lp_req`` high, or a
 link that is not up again within 4,096 cycles of ``lp_req`` falling. The link reports it once per
 wake with a one-cycle ``pwr.wake_error`` pulse and goes on training. The 4,096 cycles run from the
 fall of ``lp_req`` that ends low power. Wake probes in the training that follows neither restart
