@@ -1458,14 +1458,15 @@ cycles. A REPLAY still unsent when a side enters is dropped. Ending a wait on a 
 would leave that side up while its partner sleeps, so it would see ``lock`` fall, retrain and wait
 for the wake probe.
 
-Demand (``pwr_ctl.wake``) withdraws the request while the requester waits for the answer, unless
-it has answered a crossing LP_REQ with LP_ACK. An LP_REQ that has not left yet is not sent, and
-one that the transmitter takes in the cycle of the demand has left. Once it has left, the
-requester sends LP_CANCEL and ignores an LP_ACK that arrives later. The responder enters only when ``lock`` falls and the requester's PHY stays on. Withdrawing is safe. A
-REPLAY would not do as the withdrawal, because it may only answer the responder's NAK. A
-withdrawn request does not pulse ``pwr.refused``. Demand that arrives later, from the cycle in
-which the requester acts on its LP_ACK, or at a side that has sent LP_ACK, does not stop the
-entry. That side enters low power and wakes again at once (see Wake for the time this costs).
+Demand (``pwr_ctl.wake``) withdraws the request while the requester waits for the answer, unless it
+has answered a crossing LP_REQ with LP_ACK. An LP_REQ that has not left yet is not sent, and one
+that the transmitter takes in the cycle of the demand has left. Once it has left, the requester
+sends LP_CANCEL and ignores an LP_ACK that arrives later. The responder enters only when ``lock``
+falls and the requester's PHY stays on. Withdrawing is safe. A REPLAY would not do as the
+withdrawal, because it may only answer the responder's NAK. A withdrawn request does not pulse
+``pwr.refused``. Demand that arrives later, from the cycle in which the requester acts on its
+LP_ACK, or at a side that has sent LP_ACK, does not stop the entry. That side enters low power and
+wakes again at once (see Wake for the time this costs).
 
 Entering low power, a link stops choosing words, lets the word in its pipeline leave, and raises
 ``lp_req`` no later than four cycles after the cycle in which it acts. Its receiver's NAK state
@@ -1495,11 +1496,13 @@ PHY sideband
 
 The link raises ``lp_req`` only in a cycle in which ``phy_tx.valid`` is low, and sends nothing from
 then until it trains after the wake. The PHY asserts ``lp_ack`` once it is in low power. While
-either PHY is in low power or waking, the other side sees ``lock`` low. ``wake_det`` must stay high
-for at least two cycles, and a link notes it within one. The link holds ``lp_req`` until ``lp_ack``
-rises, even when demand arrives first. If ``lp_ack`` is still low in the 256th cycle in which
-``lp_req`` is high, that is a wake error, and the link drops ``lp_req`` in the next cycle and wakes. From the cycle ``lp_req`` rises until
-training starts, the link ignores ``phy_rx.valid`` and ``lock``.
+either PHY is in low power or waking, the other side sees ``lock`` low, and it may already see it
+fall while that PHY enters. Every wake of a PHY from low power shows its partner ``wake_det``, which
+must stay high for at least two cycles, and a link notes it within one. The link holds ``lp_req``
+until ``lp_ack`` rises, even when demand arrives first. If ``lp_ack`` is still low in the 256th
+cycle in which ``lp_req`` is high, that is a wake error, and the link drops ``lp_req`` in the next
+cycle and wakes. From the cycle ``lp_req`` rises until training starts, the link ignores
+``phy_rx.valid`` and ``lock``.
 
 Wake
 ~~~~
@@ -1527,8 +1530,9 @@ A partner whose PHY was still entering low power when this side began to train d
 up to 256 cycles later, and its wake starts only then. So the probe counts ``lock`` low from the
 start of training or from the last cycle of ``wake_det``, whichever is later, and a wake that
 keeps ``lock`` low for 1,024 such cycles is taken for a partner left in low power and probed,
-which starts the wake again. The remaining 24 cycles cover the time from the partner's ``lp_req``
-falling to ``wake_det`` at this side. The 4,096-cycle limit of Wake error is looser.
+which starts the wake again. ``wake_det`` follows the fall of the partner's ``lp_req``, so the count
+starts no earlier than either PHY's wake, and the remaining 24 cycles are margin. The 4,096-cycle
+limit of Wake error is looser.
 
 Demand during the entry handshake. A requester that withdraws its request (see Entry handshake)
 stays up, and its first flit follows the LP_CANCEL. Demand that can no longer stop the entry costs

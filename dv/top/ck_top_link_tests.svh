@@ -800,9 +800,9 @@
     if (m.first_header_cycle != 0)
       $display("command to first flit through the slow wake %0d cycles",
                m.first_header_cycle - m.accept_cycle);
-    // Node 1 link 1 was woken by the partner and saw no lock until the slow PHY was back. Whether
-    // its wake probes restart the 4,096 cycles is open, so it may count one wake error or none.
-    expected = '{'{1, 0}, '{0, -1}};
+    // Node 1 link 1 was woken by the partner and sees wake_det until the slow PHY is back, so it
+    // does not probe and is not up within 4,096 cycles of its own wake either.
+    expected = '{'{1, 0}, '{0, 1}};
     check_wake_errors(expected);
     check_nothing_lost();
     for (int n = 0; n < NUM_NODES; n++) begin
