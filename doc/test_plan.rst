@@ -368,6 +368,12 @@ instance of the unit hits it, in any bench.
      - ``ck_link``
      - 1
      - ``link_lp_crc_credit``, ``link_unit_lp_wake_replay``
+   * - the partner's ``wake_det`` rising more than 24 cycles after the port dropped ``lp_req``,
+       while it still wakes or trains, as when the partner was still entering low power
+       (``c_partner_wakes_late``)
+     - ``ck_link``
+     - 1
+     - ``link_unit_lp_wake_sweep``, ``link_unit_lp_wake_sweep_slow``
    * - a CRC error while the link is up and no packet is open, so on a header or a link-control
        word, both of which carry credits (``c_crc_error_on_credit_word``)
      - ``ck_link_rx``

@@ -274,6 +274,12 @@ A section named below is one of Measurements and investigations unless another d
   blocks and the network delivers every packet once.
 - A REPLAY marker that arrives during training only ends the training, so the words behind it
   draw a NAK and a second replay.
+- A PHY that keeps `lp_ack` high for more than 4,096 cycles after `lp_req` falls leaves its
+  link in WAKE with no wake error, because the wake timer saturates before the link checks it
+  in training (shown in a link unit bench, not a row of the suite).
+- A PHY that misses its entry limit and whose link is then not up within 4,096 cycles gives two
+  wake errors for one wake, where Wake error gives one report per wake (found by reading the
+  RTL, not simulated).
 - A link can send LP_REQ after the last payload word has refused the entry, because an unsent
   request is dropped only on demand, and the link then stays out of low power for the partner's
   512-cycle timeout.
