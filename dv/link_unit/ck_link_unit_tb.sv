@@ -16,6 +16,7 @@ module ck_link_unit_tb;
   ck_phy_rx_t [NUM_SIDES-1:0] phy_rx_model;
   ck_phy_tx_t [NUM_SIDES-1:0] phy_tx_model;
   logic [NUM_SIDES-1:0] lp_ack_stuck;  // PHY never reports low power
+  logic [NUM_SIDES-1:0] lp_ack_held;  // PHY still reports low power after lp_req fell
   int unsigned entry_delay;  // extra cycles a PHY takes to reach low power
   int unsigned asking_for[NUM_SIDES];
   logic [NUM_SIDES-1:0] tx_valid;
@@ -99,6 +100,7 @@ module ck_link_unit_tb;
     phy_rx = phy_rx_model;
     for (int side = 0; side < NUM_SIDES; side++) begin
       if (lp_ack_stuck[side]) phy_rx[side].lp_ack = 1'b0;
+      if (lp_ack_held[side]) phy_rx[side].lp_ack = 1'b1;
       if (quiet_entry && phy_entering[1-side]) begin
         phy_rx[side].lock  = 1'b0;
         phy_rx[side].valid = 1'b0;
@@ -1448,6 +1450,7 @@ module ck_link_unit_tb;
     pwr_cfg = '0;
     manual_ctl = '0;
     lp_ack_stuck = '0;
+    lp_ack_held = '0;
     quiet_entry = 1'b0;
     entry_delay = 0;
     for (int side = 0; side < NUM_SIDES; side++) begin
@@ -1835,6 +1838,33 @@ module ck_link_unit_tb;
           $error("expected side 0 alone in low power and a wake probe from side 1");
           errors++;
         end
+        final_traffic(20);
+      end
+      // Side 0's PHY keeps lp_ack high for 5,000 cycles after lp_req falls, so the link is not up
+      // within 4,096 cycles of the fall and must report one wake error.
+      "lp_ack_linger": begin
+        longint unsigned fell;
+        manual  = '{1'b1, 1'b1};
+        to_send = '{10, 10};
+        wait_drained(100_000);
+        settle("linger");
+        side0_request("linger");
+        wait_both_low("linger");
+        lp_ack_held[0] = 1'b1;
+        manual_ctl[0].wake = 1'b1;
+        while (phy_tx[0].lp_req) @(negedge clk);
+        fell = cycle;
+        wait_until_cycle(fell + 4200);
+        if (wake_errors[0] != 1) begin
+          $error("side 0 counted %0d wake errors 4,200 cycles after lp_req fell, expected 1",
+                 wake_errors[0]);
+          errors++;
+        end
+        wait_until_cycle(fell + 5000);
+        lp_ack_held[0] = 1'b0;
+        wait_up(5000, "after the long lp_ack");
+        manual_ctl = '0;
+        wake_errors = '{0, 0};
         final_traffic(20);
       end
       // Side 0's enable clears for a few cycles while its lp_req waits for a slow PHY. The clear

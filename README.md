@@ -276,7 +276,7 @@ A section named below is one of Measurements and investigations unless another d
   draw a NAK and a second replay.
 - A PHY that keeps `lp_ack` high for more than 4,096 cycles after `lp_req` falls leaves its
   link in WAKE with no wake error, because the wake timer saturates before the link checks it
-  in training (shown in a link unit bench, not a row of the suite).
+  in training (`link_unit_lp_ack_linger`, run as a known failure).
 - A PHY that misses its entry limit and whose link is then not up within 4,096 cycles gives two
   wake errors for one wake, where Wake error gives one report per wake (found by reading the
   RTL, not simulated).
