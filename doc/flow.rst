@@ -172,15 +172,15 @@ We note some limits of the unit runs:
 Results
 ~~~~~~~
 
-The runs below were made with the present constraints on ``fa7465c``, and those of ``ck_link``
-and ``ck_inject_reduced`` on ``28471a0``. The RTL of each unit is that of the present design. The reduced tops are described under Reduced sizes. Cells are counted without fill, tap and decap cells, with hold buffers, and
+The runs below were made with the present constraints on ``fa7465c``, that of ``ck_link`` on
+``c2cfa3e`` and that of ``ck_inject_reduced`` on ``28471a0``. The RTL of each unit is that of the present design. The reduced tops are described under Reduced sizes. Cells are counted without fill, tap and decap cells, with hold buffers, and
 the area includes the macros. Slack is in picoseconds, from the extracted layout.
 
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 unit          cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing            result
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 ck_pwr         1,769     219.3  44.3 %     628.2      7.5    1008.5      2.6  routed, 0 DRC      pass
-ck_link       17,669   3,999.9  28.1 %    1128.6     30.2    1234.2     12.4  routed, 0 DRC      pass
+ck_link       17,567   3,991.1  28.1 %    1085.3     41.7    1213.7      7.2  routed, 0 DRC      pass
 ck_swalloc    31,627   3,337.6  43.1 %       7.1     18.3     710.8      2.5  routed, 0 DRC      pass
 ck_obuf        9,906   1,315.0  45.5 %     389.9     29.4    1170.5      3.1  routed, 0 DRC      pass
 ck_ibuf       20,077   7,908.3  36.9 %     210.1     27.5     806.9      5.1  routed, 0 DRC      pass
@@ -199,7 +199,7 @@ The commands and run times, from the start of synthesis to the end of the report
 unit          command                                                                   run time
 ============  ========================================================================  ========
 ck_pwr        ``make pnr UNIT=ck_pwr NUM_CORES=2``                                      9 min
-ck_link       ``make pnr UNIT=ck_link NUM_CORES=3 CORE_UTIL=25 PLACE_DENS=0.45``        37 min
+ck_link       ``make pnr UNIT=ck_link NUM_CORES=3 CORE_UTIL=25 PLACE_DENS=0.45``        35 min
               ``HOLD_MARGIN_GRT=25``
 ck_swalloc    ``make pnr UNIT=ck_swalloc NUM_CORES=3``                                  99 min
 ck_obuf       ``make pnr UNIT=ck_obuf NUM_CORES=2``                                     33 min
@@ -210,9 +210,11 @@ ck_inject_r   ``make pnr UNIT=ck_inject_reduced NUM_CORES=3 CORE_UTIL=30``      
               ``PLACE_DENS=0.45``
 ============  ========================================================================  ========
 
-The repairs of ``ck_link`` added 1,010 hold buffers after clock tree synthesis and 2,917 after
-global routing, and detailed routing took 25 minutes and five iterations (3,219 violations after
-the first, then 380, 235, 10 and none), with a peak of 8.1 GB. The ``ck_link`` of ``fa7465c``
+The repairs of ``ck_link`` added 932 hold buffers after clock tree synthesis and 2,889 after
+global routing, and detailed routing took 23 minutes and six iterations (2,680 violations after
+the first, then 471, 219, 1, 1 and none), with a peak of 8.3 GB. The ``ck_link`` of ``28471a0``
+(17,669 cells, setup +1,128.6 and +1,234.2 ps, hold +30.2 and +12.4 ps) passed in 37 minutes on
+three cores, and that of ``fa7465c``
 (17,492 cells, setup +1,061.0 and +1,201.2 ps, hold +43.4 and +0.8 ps) passed in 66 minutes on
 two cores. ``ck_ibuf`` ran to global routing on three cores and was routed on four, and its run time leaves
 out the wait between. The repairs added 1,416 hold buffers after clock tree synthesis and 1,973
@@ -283,6 +285,7 @@ ck_pwr         1,871     225.3  47.7 %     691.3     30.5    1037.1      0.2  ro
 ck_pwr (ref)   1,704     213.0  45.1 %     579.3     16.2     980.4      2.6  routed, 0 DRC      pass       before ``74e0704``
 ck_link (x1)  15,204   3,833.8  26.9 %     738.3      4.2    1034.4      1.0  routed, 0 DRC      pass       ``5e7785a``, 65 min
 ck_link       17,500   3,982.6  28.0 %     830.6     44.0    1068.8      9.3  routed, 0 DRC      pass       ``04f4d6a``, 90 min
+ck_link       17,669   3,999.9  28.1 %    1128.6     30.2    1234.2     12.4  routed, 0 DRC      pass       ``28471a0``, 37 min
 ck_ibuf       20,884   7,975.2  37.2 %      67.7     39.6     698.8      3.9  routed, 0 DRC      pass       ``e4ae9ea``, 184 min
 ck_swalloc    27,185   3,263.0  44.0 %       0.8                                global route       stopped    intermediate, 51 min
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========  =====================
@@ -841,20 +844,22 @@ unit            netlist      cells    macros  instances  build            run   
 ``ck_csr``      ``fa7465c``   48,530       0  1 of 1     240 s            3 s    pass
 ``ck_link``     ``28471a0``   12,342       1  6 of 6     372 s            5 s    pass
 ``ck_inject``   ``28471a0``  164,452       2  1 of 1     823 s            4 s    pass
+``ck_link``     ``c2cfa3e``   12,320       1  6 of 6     389 s            5 s    pass
 ==============  ===========  =======  ======  =========  ===============  =====  ====================
 
-The RTL of ``ck_link`` and ``ck_inject`` is unchanged since ``28471a0``, and that of ``ck_eject``
-and ``ck_csr`` since ``fa7465c``. The other units are unchanged since ``b054d32``, apart from the
+The RTL of ``ck_link`` is unchanged since ``c2cfa3e``, that of ``ck_inject`` since ``28471a0``, and
+that of ``ck_eject`` and ``ck_csr`` since ``fa7465c``. The other units are unchanged since ``b054d32``, apart from the
 assertions of ``ck_xbar``. The rows of ``fa7465c`` were run with ``make gate-test
 GATE_UNIT=...``, the ``ck_eject`` build a second time after the first was stopped for memory. The
 rows of ``28471a0`` were run with ``make gate-test GATE_UNIT="ck_link ck_inject"``, on netlists of
 the layout runs of that commit (``ck_inject`` synthesized at full size by the netlist rule), and
 the ``ck_inject`` build was started again alone after the first was stopped to leave memory to the
-``ck_inject_reduced`` router.
+``ck_inject_reduced`` router. The row of ``c2cfa3e`` was run with ``make gate-test
+GATE_UNIT=ck_link`` on the netlist of that commit's layout run.
 
 - Every run that passed ends with ``TEST PASSED`` and no model error, with both messages
   finished, after 1,958 cycles (20 us) on the netlists of ``b054d32`` and ``fe538fb`` and after
-  1,951 cycles on those of ``fa7465c`` and ``28471a0``.
+  1,951 cycles on those of ``fa7465c``, ``28471a0`` and ``c2cfa3e``.
 - Verilation took 316 s (``ck_obuf``) to 1,168 s (``ck_csr``) of each build and the C++ compile
   178 s (``ck_vcalloc``) to 658 s (``ck_link``). The ``ck_eject`` build needed 3.5 GB. The first
   ``ck_link`` build was stopped at its limit in the C++ compile, and the same build passed in

@@ -113,7 +113,7 @@ Each figure is given with the commit it was measured on. The rows of `make test`
 `1650040` and were not rerun. The RTL has changed since in `ck_csr` (ID register `a9ceaac`,
 two-stage read `c0b47dc`), `ck_inject` (staging write gate `87b1f66`, R beat load `c1897aa`,
 response connection check `1fc4070` and `28471a0`) and `ck_link` (cleared enable as a wake cause
-`eb53208` and `28471a0`).
+`eb53208` and `28471a0`, wake probe count `c2cfa3e`).
 Earlier figures and the runs behind each row are in Measurements and investigations.
 
 | figure | target | measured | on | measured by |
@@ -169,7 +169,7 @@ ideal edge under both. Slack is in picoseconds.
 | `ck_pwr` | `fa7465c` | unchanged | present | default | 1,769 | +628.2 / +1,008.5 | +7.5 / +2.6 | pass |
 | `ck_obuf` | `fa7465c` | unchanged | present | default | 9,906 | +389.9 / +1,170.5 | +29.4 / +3.1 | pass |
 | `ck_xbar` | `58b7a99` | unchanged | ideal edge | `CORE_UTIL=12` | 16,272 | +447 / +873 | +183 / +112 | pass |
-| `ck_link` | `28471a0` | unchanged | present | `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25` | 17,669 | +1,128.6 / +1,234.2 | +30.2 / +12.4 | pass |
+| `ck_link` | `c2cfa3e` | unchanged | present | `CORE_UTIL=25 PLACE_DENS=0.45 HOLD_MARGIN_GRT=25` | 17,567 | +1,085.3 / +1,213.7 | +41.7 / +7.2 | pass |
 | `ck_ibuf` | `fa7465c` | unchanged | present | `CORE_UTIL=35 HOLD_MARGIN_GRT=25` | 20,077 | +210.1 / +806.9 | +27.5 / +5.1 | pass |
 | `ck_swalloc` | `fa7465c` | unchanged | present | default | 31,627 | +7.1 / +710.8 | +18.3 / +2.5 | pass |
 | `ck_vcalloc_reduced` | `fa7465c` | unchanged | present | `SYNTH_HIERARCHICAL=0` | 10,615 | +775.4 / +1,101.1 | +17.2 / +2.4 | pass |
@@ -186,7 +186,7 @@ Implementation and test flow.
 `make gate-test` runs the two-node test `single` (8 KB each way) once per unit, with the unit's
 netlist from the layout flow's synthesis in place of its RTL in both nodes. Every run that
 passed ended with TEST PASSED, after 1,958 cycles with the netlists of `b054d32` and 1,951 with
-those of `fa7465c` and `28471a0`, on the RTL of each commit. Build and run are wall-clock
+those of `fa7465c`, `28471a0` and `c2cfa3e`, on the RTL of each commit. Build and run are wall-clock
 times.
 
 | unit | netlist of | RTL since | cells | instances per node | build | run | result |
@@ -196,7 +196,7 @@ times.
 | `ck_xbar` | `b054d32` | unchanged | 13,389 | 1 of 1 | 999 s | 6 s | pass |
 | `ck_swalloc` | `b054d32` | unchanged | 28,677 | 1 of 1 | 1,474 s | 13 s | pass |
 | `ck_ibuf` | `b054d32` | unchanged | 15,374 | 1 of 8 | 1,304 s | 13 s | pass |
-| `ck_link` | `28471a0` | unchanged | 12,342 | 6 of 6 | 372 s | 5 s | pass |
+| `ck_link` | `c2cfa3e` | unchanged | 12,320 | 6 of 6 | 389 s | 5 s | pass |
 | `ck_csr` | `fa7465c` | unchanged | 48,530 | 1 of 1 | 240 s | 3 s | pass |
 | `ck_vcalloc` | `b054d32` | unchanged | 79,371 | 1 of 1 | 540 s | 5 s | pass |
 | `ck_eject` | `fa7465c` | unchanged | 110,413 | 1 of 1 | 398 s | 3 s | pass |
