@@ -45,6 +45,8 @@ module ck_phy_bfm
   int unsigned refuse_entries[NUM_DIRS] = '{0, 0};  // requests for low power still to ignore
   int unsigned slow_wake[NUM_DIRS] = '{0, 0};  // length of the next wake of a side, zero for none
   int unsigned entry_delay[NUM_DIRS] = '{LP_ENTRY_CYCLES, LP_ENTRY_CYCLES};
+  int unsigned side_wake_delay[NUM_DIRS] = '{0, 0};  // wake of one side, zero takes wake_delay
+  bit sleeping_receiver[NUM_DIRS] = '{0, 0};  // a side's receiver is off with its own PHY
 
   // STATE
   lane_t line[NUM_DIRS][MAX_LATENCY];
@@ -62,6 +64,8 @@ module ck_phy_bfm
   longint unsigned dropped_count[NUM_DIRS];  // words lost to low lock or low power
   longint unsigned refused_count[NUM_DIRS];  // requests ignored by refuse_entries
   longint unsigned slow_wakes[NUM_DIRS];  // wakes lengthened by slow_wake
+  longint unsigned lp_entries[NUM_DIRS];  // times a side reached low power
+  longint unsigned lp_wakes[NUM_DIRS];  // wakes begun
 
   // TASKS
   // A latency change shifts the words in flight, so it is made only while the link is idle.
@@ -99,6 +103,11 @@ module ck_phy_bfm
     wake_delay = cycles;
   endtask
 
+  // Every later wake of the side takes this many cycles, in place of wake_delay.
+  task automatic set_side_wake_delay(input int unsigned side, input int unsigned cycles);
+    side_wake_delay[side] = cycles;
+  endtask
+
   // Faults of the power sideband. A side ignores its next requests for low power, so lp_ack never
   // rises and the partner keeps its lock, or its next wake takes the given number of cycles.
   task automatic refuse_low_power(input int unsigned side, input int unsigned requests);
@@ -115,8 +124,18 @@ module ck_phy_bfm
     entry_delay[side] = cycles;
   endtask
 
+  // A real receiver powers down with its PHY, so it has no lock until its own wake ends. Without
+  // the setting a side hears its partner during its own wake.
+  task automatic set_sleeping_receiver(input int unsigned side, input bit sleeps);
+    sleeping_receiver[side] = sleeps;
+  endtask
+
   function automatic logic carrier_off(input int unsigned side);
     return lp_state[side] == LP_LOW || lp_state[side] == LP_WAKING;
+  endfunction
+
+  function automatic logic receiver_off(input int unsigned side);
+    return sleeping_receiver[side] && carrier_off(side);
   endfunction
 
   function automatic ck_phy_tx_t tx_of(input int unsigned dir);
@@ -173,7 +192,7 @@ module ck_phy_bfm
 
         // Exit after the latency, lost while the receiver has no lock
         read_index = (write_index + MAX_LATENCY - (latency - 1)) % MAX_LATENCY;
-        if (lock_low_left[dir] != 0 || carrier_off(dir)) begin
+        if (lock_low_left[dir] != 0 || carrier_off(dir) || receiver_off(1 - dir)) begin
           if (line[dir][read_index].valid) dropped_count[dir]++;
           out_lane[dir] <= '0;
         end else begin
@@ -202,6 +221,8 @@ module ck_phy_bfm
         refusing[side] = 0;
         refused_count[side] = 0;
         slow_wakes[side] = 0;
+        lp_entries[side] = 0;
+        lp_wakes[side] = 0;
       end
     end else begin
       for (int side = 0; side < NUM_DIRS; side++) begin
@@ -222,13 +243,18 @@ module ck_phy_bfm
           end
           LP_ENTERING: begin
             if (!tx.lp_req) lp_state[side] <= LP_ACTIVE;
-            else if (lp_count[side] <= 1) lp_state[side] <= LP_LOW;
-            else lp_count[side] <= lp_count[side] - 1;
+            else if (lp_count[side] <= 1) begin
+              lp_state[side] <= LP_LOW;
+              lp_entries[side]++;
+            end else lp_count[side] <= lp_count[side] - 1;
           end
           LP_LOW: begin
             if (!tx.lp_req) begin
               lp_state[side] <= LP_WAKING;
-              lp_count[side] <= slow_wake[side] != 0 ? slow_wake[side] : wake_delay;
+              lp_wakes[side]++;
+              if (slow_wake[side] != 0) lp_count[side] <= slow_wake[side];
+              else if (side_wake_delay[side] != 0) lp_count[side] <= side_wake_delay[side];
+              else lp_count[side] <= wake_delay;
               if (slow_wake[side] != 0) slow_wakes[side]++;
               slow_wake[side] = 0;
             end
@@ -247,14 +273,14 @@ module ck_phy_bfm
     a_rx          = '0;
     a_rx.valid    = out_lane[1].valid;
     a_rx.word     = out_lane[1].word;
-    a_rx.lock     = lock_low_left[1] == 0 && !carrier_off(1);
+    a_rx.lock     = lock_low_left[1] == 0 && !carrier_off(1) && !receiver_off(0);
     a_rx.lp_ack   = lp_state[0] == LP_LOW;
     a_rx.wake_det = lp_state[1] == LP_WAKING;
 
     b_rx          = '0;
     b_rx.valid    = out_lane[0].valid;
     b_rx.word     = out_lane[0].word;
-    b_rx.lock     = lock_low_left[0] == 0 && !carrier_off(0);
+    b_rx.lock     = lock_low_left[0] == 0 && !carrier_off(0) && !receiver_off(1);
     b_rx.lp_ack   = lp_state[1] == LP_LOW;
     b_rx.wake_det = lp_state[0] == LP_WAKING;
   end

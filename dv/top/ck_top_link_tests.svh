@@ -1550,3 +1550,314 @@
     if (controls[1] >= num_messages * (LIGHT_BYTES / PACKET_BYTES * 8))
       fail("the receiver sends a control word for every payload word");
   endtask
+
+  // WAKE DURING THE ENTRY HANDSHAKE
+  // One node asks for low power on both links and the other answers. Every PHY takes close to
+  // the entry limit to reach low power and close to the longest wake to leave it, the
+  // responder's the longer. Demand reaches the requester a few cycles after its PHY reports low
+  // power on the X+ cable, while the responder's PHY is still entering. The responder then holds
+  // lp_req for up to 256 cycles more and wakes after the requester. Every receiver is off while
+  // its own PHY sleeps or wakes, so the requester sees no lock from its training start until the
+  // responder's PHY is back, up to 1,262 cycles. No end may probe, every end enters and wakes
+  // exactly once, no wake error is counted and the links come up within the bound below.
+  //
+  // The BFM raises lp_ack entry_delay + 1 cycles after lp_req rises, and its partner sees lock
+  // wake_delay + 1 cycles after lp_req falls, so the settings stay at 254 and 999 at most.
+  localparam int unsigned ENTRY_SETTING_LIMIT = WAKE_ENTRY_LIMIT - 2;
+  localparam int unsigned WAKE_SETTING_LIMIT = LONGEST_WAKE - 1;
+  localparam int unsigned PLACEMENT_WINDOW = 6;  // requester's lp_ack rising to its lp_req falling
+  localparam int unsigned RESPONDER_RAISE = 4;  // lock falling at the responder to its lp_req
+  localparam int unsigned WAKE_TRAINING = 160;  // one training after the wake, about 80, doubled
+  localparam int unsigned ENTRY_UP_LIMIT = RESPONDER_RAISE + WAKE_ENTRY_LIMIT + ACK_TO_FALL +
+      LONGEST_WAKE + WAKE_TRAINING;  // requester's lp_ack to the first word after training
+  localparam int unsigned ENTRY_HOLD = 3000;  // cycles watched after every end is up
+  localparam logic [31:0] ENTRY_IRQS = (32'(1) << IRQ_WAKE_ERROR) | (32'(1) << IRQ_PARTNER_RESET) |
+      (32'(1) << IRQ_LOST_PACKET) | (32'(1) << IRQ_LOST_WORD);
+
+  // SETTINGS
+  string demand_kind;  // command or pwr_idle
+  int demand_offset;  // aimed cycle of the requester's lp_req falling, from its lp_ack rising
+  int unsigned requester;
+  int unsigned requester_entry;  // zero draws each setting from the seed
+  int unsigned responder_entry;
+  int unsigned requester_wake;
+  int unsigned responder_wake;
+
+  initial begin
+    if (!$value$plusargs("demand=%s", demand_kind)) demand_kind = "command";
+    if (!$value$plusargs("demand_offset=%d", demand_offset)) demand_offset = 1;
+    if (!$value$plusargs("requester=%d", requester)) requester = 0;
+    if (!$value$plusargs("requester_entry=%d", requester_entry)) requester_entry = 0;
+    if (!$value$plusargs("responder_entry=%d", responder_entry)) responder_entry = 0;
+    if (!$value$plusargs("requester_wake=%d", requester_wake)) requester_wake = 0;
+    if (!$value$plusargs("responder_wake=%d", responder_wake)) responder_wake = 0;
+  end
+
+  // SIDEBAND WATCH
+  // An end is node n, link l. Its cable is X+ where n equals l, and its side of the BFM is n.
+  bit entry_watch;
+  bit entry_req_d[NUM_NODES][2];
+  bit entry_ack_d[NUM_NODES][2];
+  bit entry_training[NUM_NODES][2];  // TRAIN words sent since the wake began
+  int unsigned entry_req_rises[NUM_NODES][2];
+  int unsigned entry_ack_rises[NUM_NODES][2];
+  int unsigned entry_probes[NUM_NODES][2];  // lp_req rising between the wake and the link up
+  int unsigned entry_irq_cycles[NUM_NODES];
+  longint unsigned entry_req_rise[NUM_NODES][2];  // first of each, zero for none
+  longint unsigned entry_ack_rise[NUM_NODES][2];
+  longint unsigned entry_req_fall[NUM_NODES][2];
+  longint unsigned entry_up[NUM_NODES][2];  // first word after the TRAIN words of the wake
+
+  always @(negedge clk) begin
+    if (entry_watch) begin
+      for (int n = 0; n < NUM_NODES; n++) begin
+        for (int l = 0; l < 2; l++) begin
+          bit request;
+          bit ack;
+          ck_ctl_word_t control;
+          request = phy_tx[n][l].lp_req === 1'b1;
+          ack = phy_rx[n][l].lp_ack === 1'b1;
+          if (request && !entry_req_d[n][l]) begin
+            entry_req_rises[n][l]++;
+            if (entry_req_rise[n][l] == 0) entry_req_rise[n][l] = cycle;
+            if (entry_req_fall[n][l] != 0 && entry_up[n][l] == 0) begin
+              entry_probes[n][l]++;
+              $display("[%0d] node %0d link %0d raises lp_req while it trains after the wake",
+                       cycle, n, l);
+            end
+          end
+          if (!request && entry_req_d[n][l] && entry_req_fall[n][l] == 0)
+            entry_req_fall[n][l] = cycle;
+          if (ack && !entry_ack_d[n][l]) begin
+            entry_ack_rises[n][l]++;
+            if (entry_ack_rise[n][l] == 0) entry_ack_rise[n][l] = cycle;
+          end
+          if (entry_req_fall[n][l] != 0 && entry_up[n][l] == 0 &&
+              phy_tx[n][l].valid === 1'b1) begin
+            control = ck_ctl_word_t'(phy_tx[n][l].word.data);
+            if (is_control(phy_tx[n][l].word) && control.ctl == CTL_TRAIN)
+              entry_training[n][l] = 1;
+            else if (entry_training[n][l]) entry_up[n][l] = cycle;
+          end
+          entry_req_d[n][l] = request;
+          entry_ack_d[n][l] = ack;
+        end
+        if (irq[n] !== 1'b0) entry_irq_cycles[n]++;
+      end
+    end
+  end
+
+  function automatic bit plus_cable(input int n, input int l);
+    return n == l;
+  endfunction
+
+  function automatic longint unsigned phy_entries(input int n, input int l);
+    return plus_cable(n, l) ? u_phy_plus.lp_entries[n] : u_phy_minus.lp_entries[n];
+  endfunction
+
+  function automatic longint unsigned phy_wakes(input int n, input int l);
+    return plus_cable(n, l) ? u_phy_plus.lp_wakes[n] : u_phy_minus.lp_wakes[n];
+  endfunction
+
+  task automatic set_phy_end(input int n, input int l, input int unsigned entry,
+                             input int unsigned wake);
+    if (entry > ENTRY_SETTING_LIMIT || wake > WAKE_SETTING_LIMIT)
+      fail($sformatf("node %0d link %0d PHY setting outside the limits: entry %0d, wake %0d", n,
+                     l, entry, wake));
+    if (plus_cable(n, l)) begin
+      u_phy_plus.set_entry_delay(n, entry);
+      u_phy_plus.set_side_wake_delay(n, wake);
+    end else begin
+      u_phy_minus.set_entry_delay(n, entry);
+      u_phy_minus.set_side_wake_delay(n, wake);
+    end
+    $display("node %0d link %0d PHY: entry %0d cycles, wake %0d cycles", n, l, entry, wake);
+  endtask
+
+  task automatic wait_until(input longint unsigned when);
+    while (cycle < when) @(posedge clk);
+  endtask
+
+  task automatic test_wake_in_entry();
+    int responder;
+    int aimed;  // link of the requester on the X+ cable
+    int unsigned aimed_entry;
+    longint unsigned pushed;
+    longint unsigned lead;
+    longint unsigned expected_ack;
+    longint unsigned target;
+    longint unsigned start;
+    longint unsigned ack;
+    longint unsigned fall;
+    longint unsigned answer;
+    logic [31:0] entries_base[NUM_NODES][2];
+    logic [31:0] wakes_base[NUM_NODES][2];
+    longint unsigned phy_entries_base[NUM_NODES][2];
+    longint unsigned phy_wakes_base[NUM_NODES][2];
+    int expected[NUM_NODES][2];
+    bit all_up;
+    ck_ref_msg m;
+    responder = 1 - int'(requester);
+    aimed = requester == 0 ? int'(PORT_XP) : int'(PORT_XM);
+    if (demand_kind != "command" && demand_kind != "pwr_idle")
+      fail($sformatf("unknown demand %s", demand_kind));
+
+    // PHY ends
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) begin
+        int unsigned entry;
+        int unsigned wake;
+        if (n == int'(requester)) begin
+          entry = requester_entry != 0 ? requester_entry : $urandom_range(250, 240);
+          wake  = requester_wake != 0 ? requester_wake : $urandom_range(990, 950);
+        end else begin
+          entry = responder_entry != 0 ? responder_entry : $urandom_range(254, 248);
+          wake  = responder_wake != 0 ? responder_wake : $urandom_range(999, 990);
+        end
+        if (n == int'(requester) && l == aimed) aimed_entry = entry;
+        set_phy_end(n, l, entry, wake);
+        if (plus_cable(n, l)) u_phy_plus.set_sleeping_receiver(n, 1);
+        else u_phy_minus.set_sleeping_receiver(n, 1);
+      end
+    end
+    irq_start(ENTRY_IRQS);
+    read_link_counters(link_base);
+
+    // A message each way while up. The requester's gives the time from a command to its header
+    // on phy_tx, which places the demand.
+    pushed = cycle;
+    m = send(int'(requester), 0, 256);
+    wait_finished(20000);
+    if (m.first_header_cycle == 0) begin
+      fail("no header seen for the first message");
+      return;
+    end
+    lead = m.first_header_cycle - pushed;
+    void'(send(responder, 0, 256));
+    wait_finished(20000);
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) begin
+        read_pwr_counter(n, l, PWR_CNT_ENTRY, entries_base[n][l]);
+        read_pwr_counter(n, l, PWR_CNT_WAKE, wakes_base[n][l]);
+        phy_entries_base[n][l] = phy_entries(n, l);
+        phy_wakes_base[n][l] = phy_wakes(n, l);
+      end
+    end
+
+    // Entry, with the responder never asking first
+    entry_watch = 1;
+    apb_write(responder, REG_PWR_IDLE, 32'hFFFF);
+    apb_write(int'(requester), REG_PWR_IDLE, 32'(pwr_idle));
+    start = cycle;
+    while (entry_req_rise[requester][aimed] == 0 && cycle - start < 20000) @(posedge clk);
+    if (entry_req_rise[requester][aimed] == 0) begin
+      fail($sformatf("node %0d link %0d never raised lp_req", requester, aimed));
+      return;
+    end
+    expected_ack = entry_req_rise[requester][aimed] + aimed_entry + 1;
+    target = longint'(expected_ack) + longint'(demand_offset);
+
+    // Demand. The header of a command leaves two cycles after the router offers it, and the
+    // link drops lp_req in the cycle after the demand, so both come lead - 2 cycles after the
+    // push. The PWR_IDLE write is in its access phase two cycles after it starts, and the link
+    // acts on the new value in the cycle after.
+    if (demand_kind == "command") begin
+      wait_until(target - (lead - 2));
+      m = send(int'(requester), 0, 256);
+    end else begin
+      wait_until(target - 3);
+      apb_write(int'(requester), REG_PWR_IDLE, 32'h0);
+    end
+    start = cycle;
+    while (entry_req_fall[requester][aimed] == 0 && cycle - start < WAKE_ENTRY_LIMIT + 100)
+      @(posedge clk);
+    if (demand_kind == "command") apb_write(int'(requester), REG_PWR_IDLE, 32'h0);
+    ack = entry_ack_rise[requester][aimed];
+    fall = entry_req_fall[requester][aimed];
+    answer = entry_ack_rise[responder][1-aimed];
+    $display("[%0d] node %0d link %0d: lp_req up in %0d, lp_ack up in %0d (expected %0d), lp_req down in %0d, demand aimed at %0d",
+             cycle, requester, aimed, entry_req_rise[requester][aimed], ack, expected_ack, fall,
+             target);
+
+    // The placement must have hit, or the round proves nothing
+    if (ack == 0 || fall == 0 || fall <= ack || fall > ack + PLACEMENT_WINDOW)
+      fail($sformatf("placement missed: node %0d link %0d lp_ack up in %0d, lp_req down in %0d",
+                     requester, aimed, ack, fall));
+    else if (answer != 0 && answer <= fall)
+      fail($sformatf("placement missed: the responder's PHY reached low power in %0d, before the wake in %0d",
+                     answer, fall));
+    else if (entry_req_rise[responder][1-aimed] != 0 && entry_req_rise[responder][1-aimed] <= fall)
+      $display("wake %0d cycles after lp_ack, the responder's PHY entering since %0d", fall - ack,
+               entry_req_rise[responder][1-aimed]);
+    else
+      $display("wake %0d cycles after lp_ack, before the responder raised lp_req", fall - ack);
+
+    // Every end up, or a probe's delay seen in full
+    start = cycle;
+    all_up = 0;
+    while (!all_up && cycle - start < 4 * ENTRY_UP_LIMIT) begin
+      @(posedge clk);
+      all_up = 1;
+      for (int n = 0; n < NUM_NODES; n++) begin
+        for (int l = 0; l < 2; l++) if (entry_up[n][l] == 0) all_up = 0;
+      end
+    end
+    repeat (ENTRY_HOLD) @(posedge clk);
+    entry_watch = 0;
+
+    // Checks of every end
+    for (int n = 0; n < NUM_NODES; n++) begin
+      for (int l = 0; l < 2; l++) begin
+        logic [31:0] entries;
+        logic [31:0] wakes;
+        longint unsigned cable_ack;
+        string where;
+        where = $sformatf("node %0d link %0d", n, l);
+        read_pwr_counter(n, l, PWR_CNT_ENTRY, entries);
+        read_pwr_counter(n, l, PWR_CNT_WAKE, wakes);
+        entries = entries - entries_base[n][l];
+        wakes = wakes - wakes_base[n][l];
+        // Both cables enter on the requester's request
+        cable_ack = n == int'(requester) ? entry_ack_rise[n][l] : entry_ack_rise[1-n][1-l];
+        $display("%s: lp_req up %0d, lp_ack up %0d, lp_req down %0d, link up %0d, %0d lp_req rises, %0d probes, lp_entry %0d, wake %0d, PHY entries %0d, PHY wakes %0d",
+                 where, entry_req_rise[n][l], entry_ack_rise[n][l], entry_req_fall[n][l],
+                 entry_up[n][l], entry_req_rises[n][l], entry_probes[n][l], entries, wakes,
+                 phy_entries(n, l) - phy_entries_base[n][l], phy_wakes(n, l) - phy_wakes_base[n][l]);
+        if (entry_probes[n][l] != 0)
+          fail($sformatf("%s probed %0d times while it trained after the wake", where,
+                         entry_probes[n][l]));
+        if (entry_req_rises[n][l] != 1 || entry_ack_rises[n][l] != 1)
+          fail($sformatf("%s raised lp_req %0d times and saw lp_ack rise %0d times, once each expected",
+                         where, entry_req_rises[n][l], entry_ack_rises[n][l]));
+        if (phy_entries(n, l) - phy_entries_base[n][l] != 1 ||
+            phy_wakes(n, l) - phy_wakes_base[n][l] != 1)
+          fail($sformatf("%s PHY entered low power %0d times and woke %0d times, once each expected",
+                         where, phy_entries(n, l) - phy_entries_base[n][l],
+                         phy_wakes(n, l) - phy_wakes_base[n][l]));
+        if (entries != 1 || wakes != 1)
+          fail($sformatf("%s counted lp_entry %0d and wake %0d, one each expected", where,
+                         entries, wakes));
+        if (entry_up[n][l] == 0)
+          fail($sformatf("%s not up again %0d cycles after the wake", where, cycle - fall));
+        else if (cable_ack == 0 || entry_up[n][l] > cable_ack + ENTRY_UP_LIMIT)
+          fail($sformatf("%s up in %0d, %0d cycles after the requester's lp_ack (limit %0d)",
+                         where, entry_up[n][l], entry_up[n][l] - cable_ack, ENTRY_UP_LIMIT));
+        else
+          $display("%s up %0d cycles after the requester's lp_ack (limit %0d)", where,
+                   entry_up[n][l] - cable_ack, ENTRY_UP_LIMIT);
+      end
+    end
+    expected = '{'{0, 0}, '{0, 0}};
+    check_wake_errors(expected);
+    for (int n = 0; n < NUM_NODES; n++) begin
+      if (entry_irq_cycles[n] != 0)
+        fail($sformatf("node %0d irq high in %0d cycles of the round", n, entry_irq_cycles[n]));
+      check_irq_bits(n, ENTRY_IRQS, 0, "after the wake");
+    end
+    check_nothing_lost();
+
+    // Every message delivered, and traffic both ways after the wake
+    wait_all_links_up();
+    for (int n = 0; n < NUM_NODES; n++) void'(send(n, 0, 300));
+    wait_finished(20000);
+  endtask

@@ -1674,6 +1674,7 @@ module ck_top_tb;
       "wake_error_slow": test_wake_error_slow();
       "link_disable_low": test_link_disable_low();
       "link_disable_entry": test_link_disable_entry();
+      "wake_in_entry": test_wake_in_entry();
       "partner_reset": test_partner_reset();
       "partner_fresh": test_partner_fresh();
       "idle_credit": test_idle_credit();
