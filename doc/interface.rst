@@ -1497,12 +1497,12 @@ PHY sideband
 The link raises ``lp_req`` only in a cycle in which ``phy_tx.valid`` is low, and sends nothing from
 then until it trains after the wake. The PHY asserts ``lp_ack`` once it is in low power. While
 either PHY is in low power or waking, the other side sees ``lock`` low, and it may already see it
-fall while that PHY enters. Every wake of a PHY from low power shows its partner ``wake_det``, which
-must stay high for at least two cycles, and a link notes it within one. The link holds ``lp_req``
-until ``lp_ack`` rises, even when demand arrives first. If ``lp_ack`` is still low in the 256th
-cycle in which ``lp_req`` is high, that is a wake error, and the link drops ``lp_req`` in the next
-cycle and wakes. From the cycle ``lp_req`` rises until training starts, the link ignores
-``phy_rx.valid`` and ``lock``.
+fall while that PHY enters. The PHY's own side may see ``lock`` low until its wake ends. Every wake
+of a PHY from low power shows its partner ``wake_det``, which must stay high for at least two
+cycles, and a link notes it within one. The link holds ``lp_req`` until ``lp_ack`` rises, even when
+demand arrives first. If ``lp_ack`` is still low in the 256th cycle in which ``lp_req`` is high,
+that is a wake error, and the link drops ``lp_req`` in the next cycle and wakes. From the cycle
+``lp_req`` rises until training starts, the link ignores ``phy_rx.valid`` and ``lock``.
 
 Wake
 ~~~~

@@ -373,7 +373,8 @@ instance of the unit hits it, in any bench.
        (``c_partner_wakes_late``)
      - ``ck_link``
      - 1
-     - ``link_unit_lp_wake_sweep``, ``link_unit_lp_wake_sweep_slow``
+     - ``link_unit_lp_wake_sweep``, ``link_unit_lp_wake_sweep_slow``, the three
+       ``top_wake_in_entry`` rows
    * - a CRC error while the link is up and no packet is open, so on a header or a link-control
        word, both of which carry credits (``c_crc_error_on_credit_word``)
      - ``ck_link_rx``
