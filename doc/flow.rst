@@ -61,7 +61,7 @@ Layout
 
 ``make pnr UNIT=name`` takes one unit of ``ck_icn`` at its full size through the stock OpenROAD flow
 on ASAP7, from synthesis to the routed and extracted layout, under ``build/pnr/results/asap7/name``.
-The whole block has 710,322 cells after ``make synth`` of ``28471a0``, far past the 40,000 up to
+The whole block has 709,871 cells after ``make synth`` of ``c2cfa3e``, far past the 40,000 up to
 which a block is laid out whole, and is laid out unit by unit. Every run uses ``syn/pnr.mk``, which
 takes a unit or a reduced-size top (see Reduced sizes) by name, and the same ``syn/constraints.sdc``
 as ``make synth``. The clock is 2,777 ps, and the slow (``WC``) and fast (``BC``) corners are both
@@ -437,36 +437,37 @@ ck_swalloc    27,185   3,263.0  44.0 %       0.8                                
   land.
 - ``ck_csr``, ``ck_eject``, ``ck_vcalloc`` and ``ck_inject`` are covered under Reduced sizes.
 
-The whole block after synthesis (``make synth`` of ``28471a0``, 37 minutes) has the following
-cells per unit, with macros counted as cells and included in the area. The slack is that of the
-worst setup path ending in the unit at WC, and for ``ck_xbar``, which has no registers, of the
-worst path through it.
+The whole block after synthesis (``make synth`` of ``c2cfa3e``, 30 minutes, run on a copy of
+``b7d5085``, whose RTL is that of ``c2cfa3e``, as were ``make power`` and ``make gate-reset``) has
+the following cells per unit, with macros counted as cells and included in the area. The slack is
+that of the worst setup path ending in the unit at WC, and for ``ck_xbar``, which has no registers,
+of the worst path through it.
 
 ==========  =========  =======  ==========  ==========
 unit        instances  cells    area um2    slack ps
 ==========  =========  =======  ==========  ==========
 ck_inject           1  165,515    24,685.8       361.2
-ck_ibuf             8  122,244    59,514.6       876.3
+ck_ibuf             8  121,739    59,461.3       876.3
 ck_eject            1  110,095    17,436.2     1,065.5
 ck_vcalloc          1   78,569     8,336.7       486.5
-ck_link             6   74,372    21,125.7     1,573.2
+ck_link             6   74,331    21,128.8     1,568.2
 ck_obuf             8   62,723     8,852.4       599.4
-ck_csr              1   47,520     6,454.0     1,154.8
-ck_swalloc          1   29,052     3,151.5       533.0
+ck_csr              1   47,520     6,454.0     1,136.8
+ck_swalloc          1   29,147     3,159.0       526.8
 ck_xbar             1   13,389     1,506.8     1,242.8
-others                   6,843       820.6       586.1
-total                  710,322   151,884.2       361.2
+others                   6,843       820.6       551.7
+total                  709,871   151,841.6       361.2
 ==========  =========  =======  ==========  ==========
 
-The others are ``ck_router``'s own logic and clock gates (4,202 cells, +586.1 ps), ``ck_pwr``
+The others are ``ck_router``'s own logic and clock gates (4,202 cells, +551.7 ps), ``ck_pwr``
 (1,496 cells, +1,698.5 ps), and ``ck_icn`` with its reset synchronizer (1,145 cells, +1,090.7 ps
 on a path from ``cmd_req`` to ``cmd_rsp``). The worst path of the block runs inside
 ``ck_inject``, from its command queue (``head_cmd``) to a message FIFO of its fetch stage, as on
-``fa7465c`` (+408.4 ps, 707,131 cells) and ``097d4ee`` (+491.0 ps, 705,506 cells). Units whose
-RTL did not change since ``fa7465c`` (``ck_eject``, ``ck_csr``, ``ck_swalloc``) came out
-a few hundred cells apart between the two runs. On ``b054d32``, before the AXI read port registers, it
+``28471a0`` (+361.2 ps, 710,322 cells), ``fa7465c`` (+408.4 ps, 707,131 cells) and ``097d4ee``
+(+491.0 ps, 705,506 cells). Units whose RTL did not change between two runs came out up to about
+500 cells apart (``ck_ibuf`` between ``28471a0`` and ``c2cfa3e``). On ``b054d32``, before the AXI read port registers, it
 started in ``ck_csr`` and ended at an AXI output through ``ck_inject``, at +352.3 ps. The RTL of
-``28471a0`` is that of the present design.
+``c2cfa3e`` is that of the present design.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -724,8 +725,8 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   30 ps applied to these macro pins alone, a hold repair on the extracted parasitics of the
   detailed route, or delay cells placed on the staging write data in the RTL are the ways we see
   to close it. None was run.
-- The present design (``28471a0``, whose ``ck_inject`` adds the connection check of responses)
-  was laid out with the same command. Synthesis to global routing took about 20 minutes, with
+- The ``ck_inject`` of the present design (``28471a0``, which adds the connection check of
+  responses) was laid out with the same command. Synthesis to global routing took about 20 minutes, with
   2,862 hold buffers after clock tree synthesis and 207 after global routing. The first detailed
   routing was killed by the kernel for lack of memory at 12.8 GB, beside the ``ck_link`` router
   and the synthesis of the block, and was started again from the saved global route. It took 45
@@ -877,8 +878,8 @@ GATE_UNIT=ck_link`` on the netlist of that commit's layout run.
 - An earlier build with a ``ck_link`` netlist and the platform's flop models was stopped after
   75 minutes.
 - ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` of
-  ``28471a0`` (710,322 cells, 25 macros), whose RTL is that of the present design, in about 3
-  minutes. It passed before on ``fa7465c`` (707,131 cells), ``097d4ee`` (705,506 cells) and
+  ``c2cfa3e`` (709,871 cells, 25 macros), whose RTL is that of the present design, in about 2
+  minutes. It passed before on ``28471a0`` (710,322 cells), ``fa7465c`` (707,131 cells), ``097d4ee`` (705,506 cells) and
   ``b054d32`` (706,629 cells).
   Every control output is known from the first cycle of reset through the 71 cycles checked. On
   ``b054d32`` the target took 25 minutes, of which Icarus took about 18 minutes and 7.8 GB to

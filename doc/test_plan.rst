@@ -458,9 +458,9 @@ table arrays, one per reset, after a reset alone and after a reset in mid-traffi
 Results
 -------
 
-We measured with ``.ci/run`` on ``728655a``, whose RTL is that of the present design, and whose
+We measured with ``.ci/run`` on ``3652430``, whose RTL is that of the present design, and whose
 ``make coverage MERGE_ONLY=1`` merges the data of the test run of every row of
-``dv/*/tests.list`` except the torus rows (299 runs).
+``dv/*/tests.list`` except the torus rows (320 runs).
 
 .. list-table::
    :header-rows: 1
@@ -470,15 +470,16 @@ We measured with ``.ci/run`` on ``728655a``, whose RTL is that of the present de
      - measured
    * - RTL lines
      - 90 %
-     - 98.2 % (2,985 of 3,040)
+     - 98.3 % (2,993 of 3,044)
    * - RTL branches
      - 90 %
      - 98.2 % (1,062 of 1,082)
    * - cover points hit
      - all
-     - 89 of 89
+     - 90 of 90
 
-On ``fe538fb`` (268 runs) the same merge gave 98.2 % of lines (2,955 of 3,009), 98.0 % of
+On ``728655a`` (299 runs) the same merge gave 98.2 % of lines (2,985 of 3,040), 98.2 % of
+branches (1,062 of 1,082) and 89 of 89 points. On ``fe538fb`` (268 runs) the same merge gave 98.2 % of lines (2,955 of 3,009), 98.0 % of
 branches (1,039 of 1,060) and 84 of 84 points.
 
 - ``c_write_decerr`` is hit by ``eject_unit_errors``, which answers one burst with DECERR.
