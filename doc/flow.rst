@@ -173,8 +173,10 @@ Results
 ~~~~~~~
 
 The runs below were made with the present constraints on ``fa7465c``, that of ``ck_link`` on
-``c2cfa3e`` and that of ``ck_inject_reduced`` on ``28471a0``. The RTL of each unit is that of the present design. The reduced tops are described under Reduced sizes. Cells are counted without fill, tap and decap cells, with hold buffers, and
-the area includes the macros. Slack is in picoseconds, from the extracted layout.
+``c2cfa3e`` and that of ``ck_inject_reduced`` on ``28471a0``. The RTL of each unit is that of the
+present design. The reduced tops are described under Reduced sizes. Cells are counted without fill,
+tap and decap cells, with hold buffers, and the area includes the macros. Slack is in picoseconds,
+from the extracted layout.
 
 ============  ======  ========  ======  ========  =======  ========  =======  =================  =========
 unit          cells   area um2  util    setup WC  hold WC  setup BC  hold BC  routing            result
@@ -459,15 +461,15 @@ others                   6,843       820.6       551.7
 total                  709,871   151,841.6       361.2
 ==========  =========  =======  ==========  ==========
 
-The others are ``ck_router``'s own logic and clock gates (4,202 cells, +551.7 ps), ``ck_pwr``
-(1,496 cells, +1,698.5 ps), and ``ck_icn`` with its reset synchronizer (1,145 cells, +1,090.7 ps
-on a path from ``cmd_req`` to ``cmd_rsp``). The worst path of the block runs inside
-``ck_inject``, from its command queue (``head_cmd``) to a message FIFO of its fetch stage, as on
-``28471a0`` (+361.2 ps, 710,322 cells), ``fa7465c`` (+408.4 ps, 707,131 cells) and ``097d4ee``
-(+491.0 ps, 705,506 cells). Units whose RTL did not change between two runs came out up to about
-500 cells apart (``ck_ibuf`` between ``28471a0`` and ``c2cfa3e``). On ``b054d32``, before the AXI read port registers, it
-started in ``ck_csr`` and ended at an AXI output through ``ck_inject``, at +352.3 ps. The RTL of
-``c2cfa3e`` is that of the present design.
+The others are ``ck_router``'s own logic and clock gates (4,202 cells, +551.7 ps), ``ck_pwr`` (1,496
+cells, +1,698.5 ps), and ``ck_icn`` with its reset synchronizer (1,145 cells, +1,090.7 ps on a path
+from ``cmd_req`` to ``cmd_rsp``). The worst path of the block runs inside ``ck_inject``, from its
+command queue (``head_cmd``) to a message FIFO of its fetch stage, as on ``28471a0`` (+361.2 ps,
+710,322 cells), ``fa7465c`` (+408.4 ps, 707,131 cells) and ``097d4ee`` (+491.0 ps, 705,506 cells).
+Units whose RTL did not change between two runs came out up to about 500 cells apart (``ck_ibuf``
+between ``28471a0`` and ``c2cfa3e``). On ``b054d32``, before the AXI read port registers, it started
+in ``ck_csr`` and ended at an AXI output through ``ck_inject``, at +352.3 ps. The RTL of ``c2cfa3e``
+is that of the present design.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -726,17 +728,17 @@ ck_inject_reduced   ``make pnr UNIT=ck_inject_reduced NUM_CORES=4 CORE_UTIL=25``
   detailed route, or delay cells placed on the staging write data in the RTL are the ways we see
   to close it. None was run.
 - The ``ck_inject`` of the present design (``28471a0``, which adds the connection check of
-  responses) was laid out with the same command. Synthesis to global routing took about 20 minutes, with
-  2,862 hold buffers after clock tree synthesis and 207 after global routing. The first detailed
-  routing was killed by the kernel for lack of memory at 12.8 GB, beside the ``ck_link`` router
-  and the synthesis of the block, and was started again from the saved global route. It took 45
-  minutes and five iterations (9,559 violations after the first, then 1,152, 546, 35 and none),
-  with a peak of 17.3 GB. The run time above leaves out the killed attempt. The unit routes with
-  no DRC violation and meets setup (+145.9 ps at WC, +1,054.9 ps at BC) and hold at WC
-  (+18.3 ps), but fails hold at BC by 28.6 ps. The worst endpoint is ``wd_in[181]`` of staging
-  bank 0, fed from ``beat_data[181]`` through the bank's write gate alone, with no hold buffer,
-  246.3 ps of arrival against 274.9 ps required. The miss is of the same kind as on
-  ``fa7465c``, and no further attempt was made.
+  responses) was laid out with the same command. Synthesis to global routing took about 20 minutes,
+  with 2,862 hold buffers after clock tree synthesis and 207 after global routing. The first
+  detailed routing was killed by the kernel for lack of memory at 12.8 GB, beside the ``ck_link``
+  router and the synthesis of the block, and was started again from the saved global route. It took
+  45 minutes and five iterations (9,559 violations after the first, then 1,152, 546, 35 and none),
+  with a peak of 17.3 GB. The run time above leaves out the killed attempt. The unit routes with no
+  DRC violation and meets setup (+145.9 ps at WC, +1,054.9 ps at BC) and hold at WC (+18.3 ps), but
+  fails hold at BC by 28.6 ps. The worst endpoint is ``wd_in[181]`` of staging bank 0, fed from
+  ``beat_data[181]`` through the bank's write gate alone, with no hold buffer, 246.3 ps of arrival
+  against 274.9 ps required. The miss is of the same kind as on ``fa7465c``, and no further attempt
+  was made.
 
 Gate-level simulation
 ---------------------
@@ -849,13 +851,13 @@ unit            netlist      cells    macros  instances  build            run   
 ==============  ===========  =======  ======  =========  ===============  =====  ====================
 
 The RTL of ``ck_link`` is unchanged since ``c2cfa3e``, that of ``ck_inject`` since ``28471a0``, and
-that of ``ck_eject`` and ``ck_csr`` since ``fa7465c``. The other units are unchanged since ``b054d32``, apart from the
-assertions of ``ck_xbar``. The rows of ``fa7465c`` were run with ``make gate-test
-GATE_UNIT=...``, the ``ck_eject`` build a second time after the first was stopped for memory. The
-rows of ``28471a0`` were run with ``make gate-test GATE_UNIT="ck_link ck_inject"``, on netlists of
-the layout runs of that commit (``ck_inject`` synthesized at full size by the netlist rule), and
-the ``ck_inject`` build was started again alone after the first was stopped to leave memory to the
-``ck_inject_reduced`` router. The row of ``c2cfa3e`` was run with ``make gate-test
+that of ``ck_eject`` and ``ck_csr`` since ``fa7465c``. The other units are unchanged since
+``b054d32``, apart from the assertions of ``ck_xbar``. The rows of ``fa7465c`` were run with ``make
+gate-test GATE_UNIT=...``, the ``ck_eject`` build a second time after the first was stopped for
+memory. The rows of ``28471a0`` were run with ``make gate-test GATE_UNIT="ck_link ck_inject"``, on
+netlists of the layout runs of that commit (``ck_inject`` synthesized at full size by the netlist
+rule), and the ``ck_inject`` build was started again alone after the first was stopped to leave
+memory to the ``ck_inject_reduced`` router. The row of ``c2cfa3e`` was run with ``make gate-test
 GATE_UNIT=ck_link`` on the netlist of that commit's layout run.
 
 - Every run that passed ends with ``TEST PASSED`` and no model error, with both messages
@@ -879,12 +881,11 @@ GATE_UNIT=ck_link`` on the netlist of that commit's layout run.
   75 minutes.
 - ``make gate-reset`` passes on the netlist of the full-size block from ``make synth`` of
   ``c2cfa3e`` (709,871 cells, 25 macros), whose RTL is that of the present design, in about 2
-  minutes. It passed before on ``28471a0`` (710,322 cells), ``fa7465c`` (707,131 cells), ``097d4ee`` (705,506 cells) and
-  ``b054d32`` (706,629 cells).
-  Every control output is known from the first cycle of reset through the 71 cycles checked. On
-  ``b054d32`` the target took 25 minutes, of which Icarus took about 18 minutes and 7.8 GB to
-  compile the netlist and 7 minutes to load and run its 72 cycles. The block is far too slow in
-  Icarus for a traffic test.
+  minutes. It passed before on ``28471a0`` (710,322 cells), ``fa7465c`` (707,131 cells), ``097d4ee``
+  (705,506 cells) and ``b054d32`` (706,629 cells). Every control output is known from the first
+  cycle of reset through the 71 cycles checked. On ``b054d32`` the target took 25 minutes, of which
+  Icarus took about 18 minutes and 7.8 GB to compile the netlist and 7 minutes to load and run its
+  72 cycles. The block is far too slow in Icarus for a traffic test.
 
 Power
 -----

@@ -826,15 +826,15 @@ its connection's window has room. Traffic to the other nodes slows as well, and 
 Power
 -----
 
-Idle power is 14.1 % of loaded power against the 10 % target (``make power`` on ``c2cfa3e``,
-whose RTL is that of the present design: 38.98 mW at load, 5.51 mW idle, 90,482 of 90,490
-registers with simulated activity). 99.9 % of flops are gated at idle (90,361 of 90,465). Idle
-power is nearly all leakage. The 25 fake SRAM macros leak 3.22 mW whatever their state, 8.3 % of
-load power on their own, so the target cannot be met in OpenSTA's model with this number of
-macros. The standard cells alone take 2.29 mW at idle (5.9 % of load), and without the leakage
-of the 24 macros asleep over the whole idle window idle is 2.42 mW (6.2 %). The same ratio came
-from ``28471a0`` (38.98 mW and 5.51 mW), ``fa7465c`` (38.99 mW and 5.51 mW), ``097d4ee`` (38.42 mW and 5.41 mW), ``b054d32`` and,
-at 14.2 %, ``78cd2ad``.
+Idle power is 14.1 % of loaded power against the 10 % target (``make power`` on ``c2cfa3e``, whose
+RTL is that of the present design: 38.98 mW at load, 5.51 mW idle, 90,482 of 90,490 registers with
+simulated activity). 99.9 % of flops are gated at idle (90,361 of 90,465). Idle power is nearly all
+leakage. The 25 fake SRAM macros leak 3.22 mW whatever their state, 8.3 % of load power on their
+own, so the target cannot be met in OpenSTA's model with this number of macros. The standard cells
+alone take 2.29 mW at idle (5.9 % of load), and without the leakage of the 24 macros asleep over the
+whole idle window idle is 2.42 mW (6.2 %). The same ratio came from ``28471a0`` (38.98 mW and
+5.51 mW), ``fa7465c`` (38.99 mW and 5.51 mW), ``097d4ee`` (38.42 mW and 5.41 mW), ``b054d32`` and, at
+14.2 %, ``78cd2ad``.
 
 The largest idle contributors are:
 
@@ -888,21 +888,21 @@ commands, fetch and stage payload, ``ck_pkg`` and the assertions of ``ck_xbar``)
 has grown to 404 rows. Before these options a run on ``e17ea2c`` took 131 minutes.
 
 On ``3652430``, whose RTL is that of the present design, a clean clone with an empty HOME took 13
-minutes on eight cores (783 s, 426 passed, 0 failed, one known failure), beside the synthesis of
-the block, with builds 2,234 s, tests 1,621 s, lint, elab and proofs 1,459 s and planted faults
-709 s of held cores. On ``a75e899``, with the RTL before the wake probe mend, the same run took 12
-minutes (709 s, 420 passed, 0 failed), with builds 2,081 s, tests 1,631 s, lint, elab and proofs
-1,262 s and planted faults 630 s of held cores. On ``8eb2161``, with the same RTL
-and two rows fewer, the same run took 13 minutes (757 s, 418 passed, 0 failed), with builds
-1,848 s, tests 1,462 s, lint, elab and proofs 1,347 s and planted faults 565 s of held cores. On ``9afd771``, with the same RTL,
-a clean clone with ``JOBS=3`` took 32 minutes (1,925 s, 418 passed, 0 failed) beside two layouts and the synthesis of
-the block, which held the other cores. The work was builds 2,223 s, tests 1,505 s, lint, elab and
-proofs 1,382 s and planted faults 635 s of held cores. On ``728655a`` a clean clone with an empty
-HOME and ``JOBS=4`` took 21 minutes (1,243 s, 404 passed, 0 failed) beside a layout. The work was builds
-1,639 s, tests 1,354 s, lint, elab and proofs 1,488 s and planted faults 471 s of held cores, and
-an earlier run of the same suite on ``c3a283e`` took 1,322 s. On eight cores a clean clone took
-27 minutes (1,607 s, 385 passed) on ``fa40e06`` and 10 minutes (591 s) on ``fe538fb``. The work
-of ``3652430`` spread over two cores would take at least 50 minutes, and
+minutes on eight cores (783 s, 426 passed, 0 failed, one known failure), beside the synthesis of the
+block, with builds 2,234 s, tests 1,621 s, lint, elab and proofs 1,459 s and planted faults 709 s of
+held cores. On ``a75e899``, with the RTL before the wake probe mend, the same run took 12 minutes
+(709 s, 420 passed, 0 failed), with builds 2,081 s, tests 1,631 s, lint, elab and proofs 1,262 s and
+planted faults 630 s of held cores. On ``8eb2161``, with the same RTL and two rows fewer, the same
+run took 13 minutes (757 s, 418 passed, 0 failed), with builds 1,848 s, tests 1,462 s, lint, elab
+and proofs 1,347 s and planted faults 565 s of held cores. On ``9afd771``, with the same RTL, a
+clean clone with ``JOBS=3`` took 32 minutes (1,925 s, 418 passed, 0 failed) beside two layouts and
+the synthesis of the block, which held the other cores. The work was builds 2,223 s, tests 1,505 s,
+lint, elab and proofs 1,382 s and planted faults 635 s of held cores. On ``728655a`` a clean clone
+with an empty HOME and ``JOBS=4`` took 21 minutes (1,243 s, 404 passed, 0 failed) beside a layout.
+The work was builds 1,639 s, tests 1,354 s, lint, elab and proofs 1,488 s and planted faults 471 s
+of held cores, and an earlier run of the same suite on ``c3a283e`` took 1,322 s. On eight cores a
+clean clone took 27 minutes (1,607 s, 385 passed) on ``fa40e06`` and 10 minutes (591 s) on
+``fe538fb``. The work of ``3652430`` spread over two cores would take at least 50 minutes, and
 ``.ci/run`` was not run on two cores on it. The torus bench runs about 610 cycles per second on
 3 x 3 x 1 (``torus_331_random``) and 103 on 4 x 4 x 2 (``make torus``).
 

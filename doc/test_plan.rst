@@ -478,9 +478,9 @@ We measured with ``.ci/run`` on ``3652430``, whose RTL is that of the present de
      - all
      - 90 of 90
 
-On ``728655a`` (299 runs) the same merge gave 98.2 % of lines (2,985 of 3,040), 98.2 % of
-branches (1,062 of 1,082) and 89 of 89 points. On ``fe538fb`` (268 runs) the same merge gave 98.2 % of lines (2,955 of 3,009), 98.0 % of
-branches (1,039 of 1,060) and 84 of 84 points.
+On ``728655a`` (299 runs) the same merge gave 98.2 % of lines (2,985 of 3,040), 98.2 % of branches
+(1,062 of 1,082) and 89 of 89 points. On ``fe538fb`` (268 runs) the same merge gave 98.2 % of lines
+(2,955 of 3,009), 98.0 % of branches (1,039 of 1,060) and 84 of 84 points.
 
 - ``c_write_decerr`` is hit by ``eject_unit_errors``, which answers one burst with DECERR.
 - An earlier form of one low-power point, LP_REQ sent with a region due, can never be hit,
