@@ -832,8 +832,8 @@ simulated activity). 99.9 % of flops are gated at idle (90,361 of 90,465). Idle 
 leakage. The 25 fake SRAM macros leak 3.22 mW whatever their state, 8.3 % of load power on their
 own, so the target cannot be met in OpenSTA's model with this number of macros. The standard cells
 alone take 2.29 mW at idle (5.9 % of load), and without the leakage of the 24 macros asleep over the
-whole idle window idle is 2.42 mW (6.2 %). The same ratio came from ``28471a0`` (38.98 mW and
-5.51 mW), ``fa7465c`` (38.99 mW and 5.51 mW), ``097d4ee`` (38.42 mW and 5.41 mW), ``b054d32`` and, at
+whole idle window idle is 2.42 mW (6.2 %). The same ratio came from ``28471a0`` (38.98 mW and 5.51
+mW), ``fa7465c`` (38.99 mW and 5.51 mW), ``097d4ee`` (38.42 mW and 5.41 mW), ``b054d32`` and, at
 14.2 %, ``78cd2ad``.
 
 The largest idle contributors are:
